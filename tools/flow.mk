@@ -1,0 +1,21 @@
+# Simulator, synthesis reader and their options. Everything else in the build
+# refers to these variables only.
+
+SIM := poppy sim
+SIM_FLAGS := --timescale 1ns/1ps
+SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
+
+ELAB := gatesyn lint
+ELAB_FLAGS := --rules chip --no-latches --check-all
+
+tool-versions:
+	@poppy --version 2>&1 | head -1
+	@gatesyn --version 2>&1 | head -1
+	@laypnr -version 2>&1 | head -1 || true
+	@eqcheck --version 2>&1 | head -1
+
+# Every tool the checks call must be present; a missing one fails the run.
+tool-check:
+	@for tool in poppy gatesyn verilator slang; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
