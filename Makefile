@@ -1,0 +1,51 @@
+# Lessee-NoC build and test targets.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+BUILD_DIR := build
+TOPS := lse_noc_small lse_noc_large
+
+include tools/flow.mk
+
+.PHONY: all lint lint-verilator lint-slang elab test model ci clean
+
+all: lint test elab
+
+ci: lint test elab
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for top in $(TOPS); do \
+	  echo "lint $$top (verilator)"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/$$top.f --top-module $$top; \
+	done
+
+lint-slang:
+	@for top in $(TOPS); do \
+	  echo "lint $$top (slang)"; \
+	  slang -q --top $$top -f rtl/$$top.f; \
+	done
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@for top in $(TOPS); do \
+	  echo "elab $$top"; \
+	  $(ELAB) --top $$top $(ELAB_FLAGS) -f rtl/$$top.f > $(BUILD_DIR)/elab/$$top.log 2>&1 \
+	    || { tail -40 $(BUILD_DIR)/elab/$$top.log; exit 1; }; \
+	done
+
+# TESTS
+UNIT_TESTS :=
+include $(wildcard dv/*/tests.mk)
+
+test: $(UNIT_TESTS)
+
+# MODEL CHECKING (outside CI)
+model:
+	bash model/run.sh
+
+clean:
+	rm -rf $(BUILD_DIR)

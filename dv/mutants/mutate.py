@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+"""Draws, applies and runs one-line RTL mutants. These are deliberate test bugs."""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+TABLE = os.path.join(HERE, "mutants.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# FAULT OPERATORS
+# The first operator that applies to a drawn line gives its fault.
+CONTROL_OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" >= ", " > "),
+    (" < ", " <= "),
+    ("if (", "if (!"),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+]
+DATA_OPERATORS = [
+    (" + ", " - "),
+    (" - ", " + "),
+    (" ^ ", " | "),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("'1", "'0"),
+    ("[0]", "[1]"),
+    ("~", ""),
+]
+NOT_LOGIC = re.compile(
+    r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|typedef|package|end|begin|\)|$)")
+CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|crd|credit|grant|full|empty|busy|hit|req)\w*\b")
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def first_operator(text, operators):
+    for old, new in operators:
+        if old in text:
+            return old, new
+    return None
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    files = subprocess.run(["git", "ls-files", *args.files], capture_output=True, text=True,
+                           check=True).stdout.split()
+    candidates = []
+    for path in files:
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                if not NOT_LOGIC.match(text) and (path, str(number)) not in taken:
+                    candidates.append(f"{path}:{number}")
+    shuffled = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes {args.seed})"],
+                              input="\n".join(candidates), capture_output=True, text=True,
+                              check=True).stdout.split()
+    wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    next_id = max([int(row["id"]) for row in rows] or [0]) + 1
+    for item in shuffled:
+        if not any(wanted.values()):
+            break
+        path, number = item.rsplit(":", 1)
+        with open(path) as handle:
+            text = handle.readlines()[int(number) - 1].rstrip("\n")
+        kind = "control" if CONTROL_WORDS.search(text) else "data"
+        if not wanted[kind]:
+            continue
+        operators = CONTROL_OPERATORS + DATA_OPERATORS if kind == "control" else DATA_OPERATORS
+        operator = first_operator(text, operators)
+        if operator is None:
+            continue
+        rows.append({"id": str(next_id), "unit": args.unit, "kind": kind, "file": path,
+                     "line": number, "old": text.strip(),
+                     "new": text.replace(operator[0], operator[1], 1).strip(), "test": args.test})
+        next_id += 1
+        wanted[kind] -= 1
+    write_table(rows)
+    return 0
+
+
+def run_one(row, args):
+    work = os.path.abspath(os.path.join(args.build, f"mutant_{row['id']}"))
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    log_path = os.path.join(args.build, f"mutant_{row['id']}.log")
+    with open(log_path, "w") as log:
+        built = subprocess.run(["make", "-s", "build-check"], cwd=work, stdout=log,
+                               stderr=subprocess.STDOUT)
+        if built.returncode != 0:
+            return "does not build"
+        try:
+            result = subprocess.run(["make", "-s", row["test"]], cwd=work, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            return "wall-clock time-out"
+    shutil.rmtree(work, ignore_errors=True)
+    return "killed" if result.returncode != 0 else "survived"
+
+
+def run(args):
+    os.makedirs(args.build, exist_ok=True)
+    rows = [row for row in read_table() if not args.unit or row["unit"] in args.unit]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, args), rows))
+    killed = 0
+    for row, outcome in zip(rows, outcomes):
+        killed += outcome == "killed"
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {outcome}")
+    print(f"mutants: {killed} passed, {len(rows) - killed} failed")
+    return 0 if killed == len(rows) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("files", nargs="+")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--unit", nargs="*")
+    run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
