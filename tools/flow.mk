@@ -5,6 +5,9 @@ SIM := poppy sim
 SIM_FLAGS := --timescale 1ns/1ps
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 
+# $(call sim_run,SOURCES,TOP,SEED)
+sim_run = $(SIM) $(SIM_FLAGS) $(1) --top $(2) --seed $(3)
+
 ELAB := gatesyn lint
 ELAB_FLAGS := --rules chip --no-latches --check-all
 
