@@ -567,6 +567,8 @@ model keeps it.
 The memory port behaviour (hazards, error handling) is in the memory port
 section.
 
+.. include:: spec/page.rst
+
 .. include:: spec/home_rules.rst
 
 .. include:: spec/xp.rst

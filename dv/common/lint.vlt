@@ -1,0 +1,8 @@
+`verilator_config
+// The package serves every unit, so a module linted alone leaves most of its
+// constants and some helper argument bits unused.
+lint_off -rule UNUSEDPARAM -file "*/lse_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/lse_pkg.sv"
+// Only the bound checkers read rst_n synchronously, in disable iff, which is
+// not a flop, so the mixed use it reports does not exist in the netlist.
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'"

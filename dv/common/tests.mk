@@ -1,0 +1,48 @@
+# Unit tests of the common library. Every testbench runs in the simulator and in
+# Verilator. The simulator command comes from the tool include as
+# $(call sim_run,SOURCES,TOP,SEED).
+
+COMMON_TESTS := fifo credit arb secded ram cfg_page
+COMMON_BUILD := build/common
+COMMON_SEED ?= 1
+COMMON_TIMEOUT ?= 600
+COMMON_SOURCES = -f rtl/common/common.f -f dv/common/checkers.f +incdir+dv/common dv/common/tb_lse_$(1).sv
+COMMON_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--coverage-line --coverage-user -O1 --top-module tb
+
+COMMON_RESULTS := $(foreach t,$(COMMON_TESTS),$(COMMON_BUILD)/$(t).sim.result $(COMMON_BUILD)/$(t).vl.result)
+
+.PHONY: test-common common-force
+
+test-common: $(COMMON_RESULTS)
+	@dv/common/summary.sh $(COMMON_RESULTS)
+
+# A run passes only when it exits with zero and its last count line reports no
+# failure, so a crash, a time-out or a missing tool counts as a failure.
+$(COMMON_BUILD)/%.sim.result: common-force
+	@mkdir -p $(COMMON_BUILD)
+	$(if $(sim_run),,$(error sim_run is not defined: include the tool settings))
+	@timeout $(COMMON_TIMEOUT) $(call sim_run,$(call COMMON_SOURCES,$*),tb,$(COMMON_SEED)) \
+		> $(COMMON_BUILD)/$*.sim.log 2>&1; \
+		dv/common/verdict.sh $$? $(COMMON_BUILD)/$*.sim.log "$* simulator" > $@
+
+$(COMMON_BUILD)/%.vl.result: common-force
+	@mkdir -p $(COMMON_BUILD)/vl/$* $(COMMON_BUILD)/coverage
+	@( verilator $(COMMON_VERILATOR_FLAGS) -Mdir $(COMMON_BUILD)/vl/$* -o tb_$* $(call COMMON_SOURCES,$*) \
+		&& timeout $(COMMON_TIMEOUT) $(COMMON_BUILD)/vl/$*/tb_$* \
+		+verilator+coverage+file+$(COMMON_BUILD)/coverage/$*.dat ) \
+		> $(COMMON_BUILD)/$*.vl.log 2>&1; \
+		dv/common/verdict.sh $$? $(COMMON_BUILD)/$*.vl.log "$* verilator" > $@
+
+# Lint of every common module alone, with the checkers bound.
+COMMON_LINT_TOPS := lse_fifo lse_credit_counter lse_credit_grant lse_arb_rr lse_arb_age \
+	lse_secded_enc lse_secded_dec lse_ram_sp lse_ram_1r1w lse_reset_sync lse_ras_record lse_cfg_page
+
+.PHONY: lint-common
+
+lint-common:
+	@for top in $(COMMON_LINT_TOPS); do \
+		verilator --lint-only -Wall dv/common/lint.vlt -f rtl/common/common.f -f dv/common/checkers.f \
+			--top-module $$top || exit 1; \
+	done
+	slang -f rtl/common/common.f -f dv/common/checkers.f
