@@ -1,0 +1,237 @@
+Memory port
+-----------
+
+A memory port is a subordinate on the mesh and an AXI4 manager towards one
+memory controller. Homes send it ReadNoSnp and WriteNoSnp requests for whole
+lines, and it turns each into one AXI4 burst. It has no cache and keeps no
+data after a request completes. In the large build the memory ports are nodes
+0x0A, 0x1A, 0x22, 0x5A, 0x62 and 0x72, and in the small build 0x22 and 0x0A.
+
+Messages with the home
+~~~~~~~~~~~~~~~~~~~~~~
+
+A read is one ReadNoSnp on REQ. The port answers with two CompData beats on
+DAT, each addressed to the requesting home (``tgt_id`` = the request's
+``src_id``) with the request's ``txn_id``. The beats may arrive in either
+order, and beats of different reads may interleave.
+
+A write is WriteNoSnpFull or WriteNoSnpPtl on REQ. The port answers with one
+CompDBIDResp on RSP as soon as it has a staging buffer for the data. The home
+then sends two NonCopyBackWrData beats with ``txn_id`` set to the ``dbid`` it
+received. NCBWrDataCompAck is taken the same way. A WriteDataCancel beat is
+taken as a beat with no byte enables, so the memory sees the burst with
+``WSTRB`` zero for that beat. CompDBIDResp is the only completion of a write,
+and the home may consider the write done when both data beats have left.
+
+Only bits [47:6] of the request address are used. ``size``, ``order``,
+``mem_attr``, ``excl`` and ``exp_comp_ack`` are ignored, and the port never
+sends a CompAck or expects one.
+
+.. list-table:: Flits sent by the port
+   :header-rows: 1
+
+   * - field
+     - CompData
+     - CompDBIDResp
+   * - ``tgt_id``, ``txn_id``
+     - ``src_id`` and ``txn_id`` of the request
+     - ``src_id`` and ``txn_id`` of the request
+   * - ``src_id``
+     - the port's node ID
+     - the port's node ID
+   * - ``qos``
+     - the request's ``qos``
+     - the request's ``qos``
+   * - ``resp_err``
+     - OK, or DERR when the beat had an error response
+     - OK
+   * - ``resp``
+     - UC
+     - I
+   * - ``dbid``
+     - 0
+     - the port's write request index, 0 to 47
+   * - ``home_nid``
+     - the port's node ID
+     - 
+   * - ``data_id``, ``byte_en``
+     - beat of the line, all ones
+     - 
+   * - ``poison``
+     - ``RUSER`` of the beat, all ones on an error response
+     - 
+
+Any other REQ opcode and any DAT flit that matches no write waiting for data
+are dropped and recorded as uncontainable errors (``PROTOCOL_ERRORS``
+below). Such a request gets no answer.
+
+Link credits
+~~~~~~~~~~~~
+
+The port grants 8 REQ credits and 4 DAT credits, after ``noc_ready``. It sends
+no REQ or SNP flits and receives no RSP or SNP flits, so it grants no credits
+on those channels. A DAT credit is returned in the cycle after the flit
+arrives. A REQ credit is returned when the request moves on from the 8-entry
+input queue, which happens once the request ahead of it has a read slot or a
+write request entry.
+
+AXI4 transfers
+~~~~~~~~~~~~~~
+
+Every burst is one line: ``AxLEN`` 1, ``AxSIZE`` 5, ``AxBURST`` INCR, address
+aligned to 64 bytes, ``AxLOCK`` 0, ``AxCACHE`` 0b0011, ``AxPROT`` 0 and
+``AxQOS`` from the request. Beat 0 carries bytes 0 to 31.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reads
+     - writes
+   * - AXI IDs
+     - 0 to 63, the read slot
+     - 0 to 31, the write slot
+   * - in flight on AXI at most
+     - 64
+     - 32
+   * - ``WSTRB``
+     - 
+     - all ones for WriteNoSnpFull, the home's ``byte_en`` for WriteNoSnpPtl
+   * - user bits
+     - ``RUSER[g]`` sets ``poison[g]``
+     - ``WUSER[g]`` is ``poison[g]`` of the beat
+
+``RREADY`` and ``BREADY`` are high from the second cycle after reset, because
+every response has a place reserved. ``AWVALID``, ``WVALID`` and ``ARVALID``
+are held until accepted with their payload unchanged. W beats follow AW order
+and are never interleaved, but a W beat may be presented before its AW has
+been accepted. Responses to different IDs may return in any order, and read
+beats of different IDs may interleave. The second beat of a read burst is the
+one with ``RLAST``.
+
+Ordering on one line
+~~~~~~~~~~~~~~~~~~~~
+
+Requests are ordered by their arrival at the port:
+
+- A read of a line waits until every write of that line that arrived before it
+  has its B response. The read therefore returns the newest of those writes.
+- A write of a line waits until the write of that line that arrived before it
+  has its B response, so a line never has two writes on AXI at once.
+- Reads of one line are not ordered among themselves.
+- A write is not ordered behind an earlier read of the same line. A home must
+  not send a write for a line while its read of that line is outstanding.
+
+A request that waits leaves the input queue all the same and waits in its own
+slot, so it never delays requests to other lines.
+
+Capacity and flow control
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - resource
+     - entries
+     - held from
+     - held until
+   * - read slots
+     - 64
+     - REQ accepted
+     - last CompData beat sent
+   * - write request entries
+     - 48
+     - REQ accepted
+     - AW issued
+   * - write staging buffers
+     - 16
+     - CompDBIDResp
+     - last W beat accepted
+   * - AXI write slots
+     - 32
+     - AW issued
+     - B received
+
+The port withholds REQ credits only when the request at the head of its input
+queue finds no free read slot or write request entry. Its progress then
+depends only on memory, so this is safe, but it also delays every later
+request. Homes avoid it by keeping at most 64 reads (from the REQ flit to the
+last CompData beat) and 32 writes (from the REQ flit to CompDBIDResp)
+outstanding at one port, counted over all homes together. Within those limits
+the port takes a REQ flit every cycle, and a stream of writes never delays a
+read.
+
+A write behind another write to the same line gets its staging buffer, and so
+its CompDBIDResp, only after the earlier write has issued its AW.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - action
+     - record class
+   * - ``RRESP`` SLVERR or DECERR on a beat
+     - the beat goes out as DERR with all four poison bits set
+     - deferred, with the line address
+   * - ``BRESP`` SLVERR or DECERR
+     - none towards the home, which already has its completion
+     - uncorrected (contained), with the line address
+   * - bad data parity on a write beat
+     - the granule of each bad byte is poisoned on ``WUSER``
+     - deferred
+   * - bad header parity on REQ or DAT
+     - the flit is used as received
+     - uncontainable
+   * - unknown REQ opcode or DAT flit for no write
+     - dropped
+     - uncontainable
+
+A memory subordinate must keep the contract given under Memory ports, so a
+read of a line whose write failed returns an error response and reaches the
+home as DERR with poison. Read errors are counted and recorded once per beat.
+
+Registers
+~~~~~~~~~
+
+The port's page holds these registers after the common head. Occupancy
+registers are read only. The error counters saturate at 0xFFFFFFFF, and a
+write of any value clears one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - contents
+   * - 0x100
+     - ``READ_SLOTS``
+     - read slots in use, 0 to 64
+   * - 0x104
+     - ``READS_ON_AXI``
+     - reads issued on AR whose last R beat has not arrived, 0 to 64
+   * - 0x108
+     - ``WRITE_REQUESTS``
+     - write request entries in use, 0 to 48
+   * - 0x10C
+     - ``WRITES_ON_AXI``
+     - writes issued on AW whose B has not arrived, 0 to 32
+   * - 0x110
+     - ``READ_ERRORS``
+     - R beats with SLVERR or DECERR
+   * - 0x114
+     - ``WRITE_ERRORS``
+     - B responses with SLVERR or DECERR
+   * - 0x118
+     - ``PROTOCOL_ERRORS``
+     - flits with bad header parity, unknown opcodes and unmatched write data
+
+Reset
+~~~~~
+
+A reset drops every request in the port. No AXI request is issued and no
+credit is granted before ``noc_ready``. Responses from memory to requests
+issued before the reset must not arrive after it, so the memory controller is
+reset with the fabric.

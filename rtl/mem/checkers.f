@@ -1,0 +1,2 @@
+rtl/mem/lse_mem_port_chk.sv
+rtl/mem/lse_mem_binds.sv

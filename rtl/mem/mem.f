@@ -1,0 +1,3 @@
+rtl/mem/lse_mem_rd.sv
+rtl/mem/lse_mem_wr.sv
+rtl/mem/lse_mem_port.sv
