@@ -7,7 +7,7 @@ TOPS := lse_noc_small lse_noc_large
 
 include tools/flow.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test model ci clean
+.PHONY: all lint lint-verilator lint-slang elab test model ci clean build-check mutants
 
 all: lint test elab
 
@@ -42,6 +42,14 @@ UNIT_TESTS :=
 include $(wildcard dv/*/tests.mk)
 
 test: $(UNIT_TESTS)
+
+# MUTANTS
+# Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy
+# of the tree and run against its named test, which must fail.
+build-check: lint-slang
+
+mutants:
+	python3 dv/mutants/mutate.py run --build $(BUILD_DIR)/mutants
 
 # MODEL CHECKING (outside CI)
 model:

@@ -71,7 +71,9 @@ def draw(args):
     for path in files:
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
-                if not NOT_LOGIC.match(text) and (path, str(number)) not in taken:
+                if NOT_LOGIC.match(text) or "rst_n" in text or (path, str(number)) in taken:
+                    continue
+                if "assign" in text or "<=" in text or " = " in text or "if (" in text or "?" in text:
                     candidates.append(f"{path}:{number}")
     shuffled = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes {args.seed})"],
                               input="\n".join(candidates), capture_output=True, text=True,
