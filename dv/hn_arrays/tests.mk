@@ -1,0 +1,56 @@
+# Home slice array testbenches, on the simulator and on Verilator.
+
+HN_ARRAYS_DIR := $(BUILD_DIR)/hn_arrays
+HN_ARRAYS_LOGS := $(HN_ARRAYS_DIR)/logs
+HN_ARRAYS_SEED ?= 1
+
+# name:testbench:parameters, both simulators
+HN_ARRAYS_BOTH := \
+  tags_1024:tb_sc_tags:Sets=1024 \
+  sf_large:tb_sf_array:Sets=2048,Clusters=16 \
+  sf_4:tb_sf_array:Sets=4,Clusters=2 \
+  data_64:tb_sc_data:Sets=64 \
+  plru_2048:tb_plru:Sets=2048
+
+# the simulator only
+HN_ARRAYS_SIM_ONLY := \
+  tags_512:tb_sc_tags:Sets=512 \
+  tags_4:tb_sc_tags:Sets=4 \
+  sf_small:tb_sf_array:Sets=2048,Clusters=4 \
+  data_4:tb_sc_data:Sets=4 \
+  data_nosweep:tb_sc_data:Sets=64,Sweep=0 \
+  plru_4:tb_plru:Sets=4
+
+HN_ARRAYS_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --coverage-line --build-jobs 4 -Idv/hn_arrays
+
+.PHONY: test-hn-arrays
+UNIT_TESTS += test-hn-arrays
+
+# A run that exits non-zero adds a failed check, so a crash or a failed
+# assertion is counted even when the testbench printed no result line.
+test-hn-arrays:
+	@mkdir -p $(HN_ARRAYS_LOGS)
+	@rm -f $(HN_ARRAYS_LOGS)/*.log
+	@for item in $(HN_ARRAYS_BOTH) $(HN_ARRAYS_SIM_ONLY); do \
+	  IFS=: read -r name bench params <<< "$$item"; \
+	  log=$(HN_ARRAYS_LOGS)/sim_$$name.log; \
+	  gparams=$$(tr ',' '\n' <<< "$$params" | sed 's/^/-G /' | tr '\n' ' '); \
+	  $(SIM) $(SIM_FLAGS) -f dv/hn_arrays/rtl.f +incdir+dv/hn_arrays dv/hn_arrays/$$bench.sv \
+	    --top tb $$gparams --seed $(HN_ARRAYS_SEED) +seed=$(HN_ARRAYS_SEED) > $$log 2>&1 \
+	    || echo "0 passed, 1 failed (exit status $$?)" >> $$log; \
+	  echo "sim $$name: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -1)"; \
+	done
+	@for item in $(HN_ARRAYS_BOTH); do \
+	  IFS=: read -r name bench params <<< "$$item"; \
+	  log=$(HN_ARRAYS_LOGS)/verilator_$$name.log; \
+	  gparams=$$(tr ',' '\n' <<< "$$params" | sed 's/^/-G/' | tr '\n' ' '); \
+	  { verilator $(HN_ARRAYS_VERILATOR_FLAGS) $$gparams -f dv/hn_arrays/rtl.f \
+	      dv/hn_arrays/$$bench.sv --top-module tb -Mdir $(HN_ARRAYS_DIR)/vl_$$name -o vtb \
+	      > $(HN_ARRAYS_DIR)/verilator_build_$$name.txt 2>&1 \
+	    && $(HN_ARRAYS_DIR)/vl_$$name/vtb +seed=$(HN_ARRAYS_SEED) \
+	      +verilator+coverage+file+$(HN_ARRAYS_DIR)/coverage_$$name.dat > $$log 2>&1; } \
+	    || echo "0 passed, 1 failed (exit status $$?)" >> $$log; \
+	  echo "verilator $$name: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -1)"; \
+	done
+	@bash dv/summary.sh $(HN_ARRAYS_LOGS)/*.log

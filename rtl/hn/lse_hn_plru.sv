@@ -1,0 +1,185 @@
+// Tree pseudo-LRU over 16 ways, four register file banks by set.
+module lse_hn_plru #(
+    parameter int unsigned Sets = 1024,
+    localparam int unsigned Ways = 16,
+    localparam int unsigned Banks = 4,
+    localparam int unsigned SetWidth = $clog2(Sets),
+    localparam int unsigned WayWidth = $clog2(Ways)
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    output logic                sweep_done,
+    input  logic                rd_valid,
+    input  logic [SetWidth-1:0] rd_set,
+    input  logic                vic_req,
+    input  logic [    Ways-1:0] vic_allowed,
+    input  logic [    Ways-1:0] vic_excluded,
+    input  logic [    Ways-1:0] vic_preferred,
+    output logic                vic_valid,
+    output logic                vic_found,
+    output logic [WayWidth-1:0] vic_way,
+    input  logic                upd_valid,
+    input  logic [SetWidth-1:0] upd_set,
+    input  logic [WayWidth-1:0] upd_way
+);
+
+  localparam int unsigned Nodes = Ways - 1;
+  localparam int unsigned Rows = Sets / Banks;
+  localparam int unsigned RowAddrWidth = (Rows > 1) ? $clog2(Rows) : 1;
+
+  function automatic logic [RowAddrWidth-1:0] row_of(logic [SetWidth-1:0] set);
+    return RowAddrWidth'(set >> 2);
+  endfunction
+
+  // SWEEP
+  logic                    sweep_active;
+  logic [RowAddrWidth-1:0] sweep_row;
+
+  lse_hn_arr_sweep #(
+      .Rows(Rows)
+  ) u_sweep (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sweep_active(sweep_active),
+      .sweep_row   (sweep_row),
+      .sweep_done  (sweep_done)
+  );
+
+  // BANKS
+  logic                wr_valid_q;
+  logic [SetWidth-1:0] wr_set_q;
+  logic [   Nodes-1:0] wr_bits_q;
+  logic [   Nodes-1:0] bank_rdata [Banks];
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    logic bank_write;
+
+    assign bank_write = wr_valid_q && (wr_set_q[1:0] == 2'(bank));
+
+    lse_ram_1r1w #(
+        .Words(Rows),
+        .Width(Nodes)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (sweep_active || bank_write),
+        .wr_addr(sweep_active ? sweep_row : row_of(wr_set_q)),
+        .wr_data(sweep_active ? '0 : wr_bits_q),
+        .rd_en  (rd_valid && (rd_set[1:0] == 2'(bank))),
+        .rd_addr(row_of(rd_set)),
+        .rd_data(bank_rdata[bank])
+    );
+  end
+
+  // READ PIPELINE
+  logic             valid_s1;
+  logic             valid_s2;
+  logic             valid_s3;
+  logic             valid_s4;
+  logic [      1:0] bank_s1;
+  logic [Nodes-1:0] bits_s2;
+  logic [Nodes-1:0] bits_s3;
+  logic [Nodes-1:0] bits_s4;
+  logic [Nodes-1:0] bits_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      bank_s1  <= '0;
+    end else begin
+      valid_s1 <= rd_valid;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      if (rd_valid) bank_s1 <= rd_set[1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) bits_s2 <= bank_rdata[bank_s1];
+    if (valid_s2) bits_s3 <= bits_s2;
+    if (valid_s3) bits_s4 <= bits_s3;
+    if (valid_s4) bits_s5 <= bits_s4;
+  end
+
+  // VICTIM
+  // Node n of the heap (1 to 15) is bit n-1; leaves 16 to 31 are the ways. The
+  // candidate flags of every subtree are an OR tree, so the walk is four levels
+  // of muxes whatever the masks.
+  logic [    Ways-1:0] eligible;
+  logic [    Ways-1:0] candidate;
+  logic [  2*Ways-1:1] has_candidate;
+  logic [WayWidth-1:0] walk_way;
+
+  assign eligible  = vic_allowed & ~vic_excluded;
+  assign candidate = ((eligible & vic_preferred) != '0) ? (eligible & vic_preferred) : eligible;
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) has_candidate[Ways+way] = candidate[way];
+    for (int unsigned node = Ways - 1; node >= 1; node--) begin
+      has_candidate[node] = has_candidate[2*node] || has_candidate[2*node+1];
+    end
+  end
+
+  always_comb begin
+    logic [WayWidth:0] node;
+    logic              upper;
+    node = (WayWidth + 1)'(1);
+    for (int unsigned level = 0; level < WayWidth; level++) begin
+      if (bits_s4[node-1]) begin
+        upper = has_candidate[2*node+1] || !has_candidate[2*node];
+      end else begin
+        upper = !has_candidate[2*node] && has_candidate[2*node+1];
+      end
+      node = {node[WayWidth-1:0], upper};
+    end
+    walk_way = node[WayWidth-1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_valid <= 1'b0;
+    end else begin
+      vic_valid <= vic_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (vic_req) begin
+      vic_found <= (eligible != '0);
+      vic_way   <= walk_way;
+    end
+  end
+
+  // UPDATE
+  // Every node on the path to the touched way is pointed at the other half.
+  logic [Nodes-1:0] touched;
+
+  always_comb begin
+    logic [WayWidth:0] node;
+    touched = bits_s5;
+    node = (WayWidth + 1)'(1);
+    for (int unsigned level = 0; level < WayWidth; level++) begin
+      touched[node-1] = !upd_way[WayWidth-1-level];
+      node = {node[WayWidth-1:0], upd_way[WayWidth-1-level]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= upd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (upd_valid) begin
+      wr_set_q  <= upd_set;
+      wr_bits_q <= touched;
+    end
+  end
+
+endmodule
