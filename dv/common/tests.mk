@@ -12,10 +12,12 @@ COMMON_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-s
 
 COMMON_RESULTS := $(foreach t,$(COMMON_TESTS),$(COMMON_BUILD)/$(t).sim.result $(COMMON_BUILD)/$(t).vl.result)
 
+UNIT_TESTS += test-common
+
 .PHONY: test-common common-force
 
 test-common: $(COMMON_RESULTS)
-	@dv/common/summary.sh $(COMMON_RESULTS)
+	@dv/bin/summary.sh $(COMMON_RESULTS)
 
 # A run passes only when it exits with zero and its last count line reports no
 # failure, so a crash, a time-out or a missing tool counts as a failure.
@@ -24,7 +26,7 @@ $(COMMON_BUILD)/%.sim.result: common-force
 	$(if $(sim_run),,$(error sim_run is not defined: include the tool settings))
 	@timeout $(COMMON_TIMEOUT) $(call sim_run,$(call COMMON_SOURCES,$*),tb,$(COMMON_SEED)) \
 		> $(COMMON_BUILD)/$*.sim.log 2>&1; \
-		dv/common/verdict.sh $$? $(COMMON_BUILD)/$*.sim.log "$* simulator" > $@
+		dv/bin/verdict.sh $$? $(COMMON_BUILD)/$*.sim.log "$* simulator" > $@
 
 $(COMMON_BUILD)/%.vl.result: common-force
 	@mkdir -p $(COMMON_BUILD)/vl/$* $(COMMON_BUILD)/coverage
@@ -32,7 +34,7 @@ $(COMMON_BUILD)/%.vl.result: common-force
 		&& timeout $(COMMON_TIMEOUT) $(COMMON_BUILD)/vl/$*/tb_$* \
 		+verilator+coverage+file+$(COMMON_BUILD)/coverage/$*.dat ) \
 		> $(COMMON_BUILD)/$*.vl.log 2>&1; \
-		dv/common/verdict.sh $$? $(COMMON_BUILD)/$*.vl.log "$* verilator" > $@
+		dv/bin/verdict.sh $$? $(COMMON_BUILD)/$*.vl.log "$* verilator" > $@
 
 # Lint of every common module alone, with the checkers bound.
 COMMON_LINT_TOPS := lse_fifo lse_credit_counter lse_credit_grant lse_arb_rr lse_arb_age \

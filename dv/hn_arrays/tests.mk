@@ -53,4 +53,4 @@ test-hn-arrays:
 	    || echo "0 passed, 1 failed (exit status $$?)" >> $$log; \
 	  echo "verilator $$name: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -1)"; \
 	done
-	@bash dv/summary.sh $(HN_ARRAYS_LOGS)/*.log
+	@bash dv/bin/log_summary.sh $(HN_ARRAYS_LOGS)/*.log

@@ -31,4 +31,4 @@ test-mem:
 	  $(call mem_run,$(MEM_BUILD)/vl_mem_port/tb_mem_port +seed=$$seed,$(MEM_BUILD)/mem_port_verilator_$$seed.log); \
 	done
 	@$(call mem_run,$(MEM_BUILD)/vl_hn_sam/tb_hn_sam +seed=1,$(MEM_BUILD)/hn_sam_verilator.log)
-	@bash dv/summary.sh $(MEM_BUILD)/*.log
+	@bash dv/bin/log_summary.sh $(MEM_BUILD)/*.log

@@ -1,0 +1,241 @@
+Cluster port
+------------
+
+The cluster port (``lse_cluster_port``) sits between one cluster link and port 0
+of its crosspoint. We built it around three tables that the port indexes
+directly, never by search: the request table, the snoop table and the grant
+table. Every identifier that comes back to the port is one the port handed out,
+so an answer finds its entry with a plain multiplexer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``lse_cluster_port``
+     - buffers, the six datapaths, domain and isolation control, page
+   * - ``lse_cp_link``
+     - activation state of both directions and link-layer credits
+   * - ``lse_rn_sam``
+     - requester address map with its registers, shared with the I/O bridge
+   * - ``lse_cp_req_table``
+     - 64 request entries
+   * - ``lse_cp_snp_table``
+     - 32 snoop entries
+   * - ``lse_cp_grant_table``
+     - unused PCrdGrants per home and class, 16 slots
+   * - ``lse_cp_regs``
+     - registers from 0x300 and the address map window
+   * - ``lse_cp_pkg``
+     - request classes, parity patch helpers, states
+   * - ``lse_cluster_port_chk``
+     - bound assertions
+
+Datapaths
+~~~~~~~~~
+
+Every ingress, from the cluster and from the crosspoint, writes a first-word
+fall-through FIFO. The head of each FIFO goes through one stage of logic into
+the output register of the other side, so each direction takes two cycles. In
+that stage the port looks up the table entry, rewrites the fields, patches the
+header parity, checks data parity and updates the tables.
+
+- REQ: the address map runs on the FIFO head. The request takes the next free
+  entry, whose index is picked a cycle ahead, and the entry index becomes the
+  fabric ``txn_id``.
+- RSP and DAT from the cluster: CompAck and write data index the request table
+  by ``txn_id`` (the ``dbid`` the port gave out), snoop responses index the
+  snoop table by ``txn_id``, and forwarded CompData indexes it by ``dbid``.
+  The entry supplies the home's target and IDs.
+- RSP and DAT from the crosspoint: completions index the request table by
+  ``txn_id`` and leave with the cluster's ``txn_id`` and the entry index as
+  ``dbid``.
+- SNP: the snoop takes the next free snoop entry, whose index becomes its
+  ``txn_id``. Out of the domain it becomes a SnpResp_I on the RSP output.
+
+Header parity is never recomputed on a forwarded flit. Each rewrite XORs the
+parity of the changed bits into ``hdr_par``, so a header that arrived bad stays
+bad, as at every ingress.
+
+The tables are in flops. The request table is read by four datapaths and two
+proxy pickers in the same cycle, and every entry's deadline is compared every
+cycle, so a RAM behind a wrapper would need many read ports and would still
+need the flops for the deadlines.
+
+Credits
+~~~~~~~
+
+The up direction keeps, per channel, the number of credits the cluster holds.
+A credit is granted while held credits plus FIFO fill stay below the FIFO depth
+of 8. For REQ the port also keeps held credits plus fill plus busy entries
+below 64. Every credit in the cluster's hands therefore already has a table
+entry set aside, and the 65th request never gets a credit. An LCrdReturn flit
+decrements the held count without entering the FIFO.
+
+SNP credits to the crosspoint follow the same rule: credits granted and not yet
+taken from the FIFO stay below 4, and together with busy snoop entries below
+32. RSP and DAT from the crosspoint use ``lse_credit_grant`` with depth 4, and
+the port's own outputs to the crosspoint spend credits from
+``lse_credit_counter``.
+
+The down direction counts the credits the cluster granted on RSP, DAT and SNP.
+The port sends in run only. In deactivate each remaining credit leaves as an
+LCrdReturn flit, when no ordinary flit needs the output.
+
+Request table
+~~~~~~~~~~~~~
+
+An entry holds the cluster's ``txn_id``, the request class (CompData expected,
+Comp expected, write data owed, copy-back), the QoS, the home node and its
+``dbid``, the data beats received, Comp and DBID seen, CompAck owed and done,
+write beats sent, a retry flag and a deadline. It is freed when its class is
+satisfied and nothing is owed, or on RetryAck. The free entry and the proxy
+candidates are picked by priority encoders one cycle ahead, with the entry used
+in the current cycle masked out, so allocation and proxy answers run at one per
+cycle.
+
+Snoop table
+~~~~~~~~~~~
+
+An entry holds the home, its ``txn_id``, the QoS, ``fwd_nid`` and
+``fwd_txn_id``, the state of the home response (done, data beats sent and their
+opcode and resp), the forwarded flag, the forwarded CompData beats and their
+state, and a deadline set when the snoop is delivered. It is freed once the
+home response is complete and, if the cluster said it forwarded, both CompData
+beats have passed. The port keeps forwarding-beat counts here, because a
+forwarded CompData names the snoop by its ``dbid``.
+
+Grant table
+~~~~~~~~~~~
+
+A PCrdGrant is not tied to a request, so the port counts unused grants per home
+and class in 16 slots, each with a 7-bit count and one deadline. A grant adds to
+a matching slot or takes a free one. A resend with ``allow_retry`` clear or a
+PCrdReturn from the cluster takes one away and restarts the deadline of what is
+left. A grant that finds no slot is parked in one register and returned with
+PCrdReturn, and the RSP FIFO from the crosspoint stalls behind a second one
+until the first has left. The stall depends only on REQ credits, which the homes
+never hold back. A separate 8-bit count of RetryAcks not yet followed by a grant
+gates the isolation clear.
+
+Timeouts
+~~~~~~~~
+
+A free-running 20-bit cycle counter is the time base. When an item becomes
+owed, its entry stores ``now + timeout`` as its deadline, so the per-entry test
+every cycle is one 20-bit equality compare. Because the compare runs every
+cycle, the deadline cannot be missed, and the wrap of the counter does not
+matter. The cost is that a timeout written later does not move deadlines
+already set. The expiry of each table is registered, and isolation follows two
+cycles after the deadline.
+
+Deliveries to the cluster have one stall counter. It counts while a flit from
+the crosspoint waits for a down credit or for the down link, and clears when
+nothing waits.
+
+Domain and isolation
+~~~~~~~~~~~~~~~~~~~~
+
+The domain has four states: out, entering (forwarding on, SYSCOACK low), in and
+leaving (forwarding off, SYSCOACK high until the snoop table is empty).
+
+Isolation is one flop. While it is set, the link is held in stop with its credit
+counts cleared, the cluster FIFOs are drained without effect, and the proxy
+answers take the outputs. Table updates happen only where a flit leaves the
+port, so a flit drained from a FIFO leaves its item owed and the proxy answers
+it. The proxy has a picker per output: snoop responses and CompAcks on RSP,
+missing snoop and forwarded beats ahead of missing write beats on DAT, and grant
+returns on REQ.
+
+Timing and size
+~~~~~~~~~~~~~~~
+
+Synthesis of ``lse_cluster_port`` alone with the ASAP7 RVT cells at the slow
+corner met the 3.125 ns clock with 11 ps to spare, after synthesis had traded
+spare time for area (it estimated about 1 ns of spare time for a build for
+speed). The latest path ran from the snoop proxy's candidate through the DAT
+output priority into the write proxy's candidate. The port came to 66,668
+cells, 16,949 of them flops. The DAT FIFOs (8 and 4 beats of 387 bits) and the
+two DAT output registers hold more than a third of the flops. Moving those
+FIFOs into ``lse_ram_1r1w`` would save most of that area and add a cycle, which
+we have not done. No layout was run.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench (``dv/cp``) drives the port with a model cluster and a model
+crosspoint with homes, both written in the testbench. Expected values come from
+the testbench's own bookkeeping of what each side sent, and a reference address
+map kept from what the test programmed. ``make test-cp`` runs it with seeds 1
+and 2 in the simulator and in Verilator, with the bound checkers of the port and
+of the common library active.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - startup
+     - no credit or ack before ``noc_ready``, credit counts, first transfer,
+       two-cycle latency each way
+   * - traffic
+     - 600 random requests of 12 opcodes with credits withheld at random on
+       both sides; TxnID renaming, targets, CompAck and write data routing
+   * - address_map
+     - reset values, overlapping regions, 4- and 8-target hashing, hashing off
+   * - request_cap
+     - exactly 64 requests leave, and one more after one completes
+   * - snoop_full
+     - exactly 32 snoops reach the cluster and 32 SNP credits are granted
+   * - domain_exit
+     - proxy answers out of the domain, SYSCOACK held with snoops in flight,
+       snoops during the exit answered by the port
+   * - link_cycle
+     - up deactivation in mid-traffic, reactivation, down deactivation with
+       one LCrdReturn per credit, fresh credits
+   * - partner_reset
+     - cluster reset with items owed: proxy snoop answer, CompAck, poisoned
+       write data, absorbed late CompData, late grant returned, error record,
+       clear refused during the purge and accepted after
+   * - timeout
+     - unused grant and a half-forwarded Fwd snoop: isolation time, SnpRespFwded
+       with the isolated flag, poisoned missing beat
+   * - retry
+     - RetryAck frees the entry, grant counted and used by the resend, grant
+       returned by the cluster, 17th home and class pair returned at once
+   * - forward
+     - direct cache transfer from this cluster, with SnpRespFwded and with
+       SnpRespDataFwded, and writes answered with WriteDataCancel
+   * - snoop_data
+     - SnpRespData answers, and one beat followed by a timeout
+   * - timeout_bounds
+     - a snoop and a CompAck each isolate exactly at the timeout
+   * - link_faults
+     - up link dropped in the domain, down ack dropped in run, a cluster that
+       grants no credits; clear refused before a cluster reset
+   * - parity
+     - bad header forwarded and recorded uncontainable, bad data byte poisons
+       its granule and is recorded deferred
+
+Results of the last run: 235 passed and 0 failed in each of the four runs. One
+further run in the simulator, from a random initial state of the port's flops
+(seed 3), also passed all 235 checks, but the make target does not run it.
+Verilator line coverage over ``rtl/cp`` left 21 of 885 annotated lines
+unexecuted, most of them ``default`` arms, the slice-count function that runs
+only at elaboration, and a line of the parity patch for forwarded data. The design lints clean under Verilator ``-Wall``
+and slang, with each waiver commented in place, and synthesis lint found no
+latch, loop or undriven net.
+
+We also planted ten one-line faults by hand (table completion rules, credit
+reservation, proxy choices, LCrdReturn sending, grant timing, the hash fold,
+the clear condition, snoop forwarding and SNP credits). The testbench or the
+bound checker caught each of them. The hash fold fault survived at first,
+because the eight-target test hashed only three address bits, and that test
+now hashes twelve.
+
+Not done:
+
+- no formal proof of the port's properties,
+- branch coverage was not read out, only line coverage,
+- the port has run only against the testbench models, not in the mesh with
+  real homes.

@@ -1,0 +1,46 @@
+# Unit testbench of the cluster port, run in the simulator and in Verilator.
+# The simulator command comes from the tool include as $(call sim_run,SOURCES,TOP,SEED).
+
+CP_BUILD := build/cp
+CP_SEEDS ?= 1 2
+CP_TIMEOUT ?= 900
+CP_SOURCES := -f rtl/common/common.f -f rtl/cp/cp.f -f dv/common/checkers.f -f dv/cp/checkers.f \
+	dv/cp/tb_cp.sv
+CP_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--coverage-line --coverage-user -O1 --top-module tb
+
+CP_RESULTS := $(foreach s,$(CP_SEEDS),$(CP_BUILD)/seed$(s).sim.result) \
+	$(foreach s,$(CP_SEEDS),$(CP_BUILD)/seed$(s).vl.result)
+CP_COVERAGE := $(foreach s,$(CP_SEEDS),$(CP_BUILD)/coverage/seed$(s).dat)
+
+UNIT_TESTS += test-cp
+
+.PHONY: test-cp cp-force
+
+test-cp: $(CP_RESULTS)
+	@dv/bin/summary.sh $(CP_RESULTS)
+
+# A run passes only when it exits with zero and its last count line reports no
+# failure, so a crash, a time-out or a missing tool counts as a failure.
+$(CP_BUILD)/seed%.sim.result: cp-force
+	@mkdir -p $(CP_BUILD)
+	$(if $(sim_run),,$(error sim_run is not defined: include the tool settings))
+	@timeout $(CP_TIMEOUT) $(call sim_run,$(CP_SOURCES) +seed=$*,tb,$*) \
+		> $(CP_BUILD)/seed$*.sim.log 2>&1; \
+		dv/bin/verdict.sh $$? $(CP_BUILD)/seed$*.sim.log "cluster port seed $* simulator" > $@
+
+# A failed build leaves no binary, so the run that follows fails.
+$(CP_BUILD)/vl/tb_cp: $(shell cat rtl/common/common.f rtl/cp/cp.f dv/common/checkers.f \
+		dv/cp/checkers.f 2>/dev/null) dv/cp/tb_cp.sv
+	@mkdir -p $(CP_BUILD)/vl
+	@rm -f $@
+	verilator $(CP_VERILATOR_FLAGS) -Mdir $(CP_BUILD)/vl -o tb_cp $(CP_SOURCES) \
+		> $(CP_BUILD)/vl_build.log 2>&1 || (tail -n 30 $(CP_BUILD)/vl_build.log; rm -f $@)
+
+$(CP_BUILD)/seed%.vl.result: cp-force
+	@mkdir -p $(CP_BUILD)/coverage
+	@$(MAKE) --no-print-directory -f dv/cp/tests.mk $(CP_BUILD)/vl/tb_cp
+	@( test -x $(CP_BUILD)/vl/tb_cp && timeout $(CP_TIMEOUT) $(CP_BUILD)/vl/tb_cp +seed=$* \
+		+verilator+coverage+file+$(CP_BUILD)/coverage/seed$*.dat ) \
+		> $(CP_BUILD)/seed$*.vl.log 2>&1; \
+		dv/bin/verdict.sh $$? $(CP_BUILD)/seed$*.vl.log "cluster port seed $* verilator" > $@

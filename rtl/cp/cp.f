@@ -1,0 +1,8 @@
+rtl/cp/lse_cp_pkg.sv
+rtl/cp/lse_rn_sam.sv
+rtl/cp/lse_cp_link.sv
+rtl/cp/lse_cp_req_table.sv
+rtl/cp/lse_cp_snp_table.sv
+rtl/cp/lse_cp_grant_table.sv
+rtl/cp/lse_cp_regs.sv
+rtl/cp/lse_cluster_port.sv
