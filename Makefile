@@ -6,6 +6,7 @@ BUILD_DIR := build
 TOPS := lse_noc_small lse_noc_large
 
 include tools/flow.mk
+include $(filter-out tools/flow.mk,$(wildcard tools/*.mk))
 
 .PHONY: all lint lint-verilator lint-slang elab test model ci clean build-check mutants
 
@@ -14,12 +15,14 @@ all: lint test elab
 ci: lint test elab
 
 # LINT
+LINT_WAIVERS := rtl/lint/waivers.vlt $(wildcard rtl/*/*.vlt)
+
 lint: lint-verilator lint-slang
 
 lint-verilator:
 	@for top in $(TOPS); do \
 	  echo "lint $$top (verilator)"; \
-	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/$$top.f --top-module $$top; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$$top.f --top-module $$top; \
 	done
 
 lint-slang:
@@ -39,7 +42,7 @@ elab:
 
 # TESTS
 UNIT_TESTS :=
-include $(wildcard dv/*/tests.mk)
+include $(wildcard dv/*/tests.mk dv/*/*/tests.mk)
 
 test: $(UNIT_TESTS)
 

@@ -99,7 +99,7 @@ beyond the child count reads as zero.
    * - ``NODE_INFO``
      - [14:8]
      - ``NODE_ID``
-     - node ID of the device, zero for the root and the crosspoints
+     - node ID of the device (for a crosspoint, the ID of its device port 0, and zero for the root)
    * - ``CHILD_COUNT``
      - [7:0]
      - ``COUNT``

@@ -1,0 +1,2 @@
++define+TB_BUILD_LARGE
+dv/mn/tb_top.sv

@@ -1,0 +1,1 @@
+dv/mn/tb_top.sv

@@ -1,0 +1,73 @@
+# Misc node unit testbench and the top-level smoke test of both builds, each in
+# the simulator and in Verilator. The simulator command comes from the tool
+# include as $(call sim_run,SOURCES,TOP,SEED).
+
+MN_BUILD := build/mn
+MN_SEEDS ?= 1 2 3
+MN_TIMEOUT ?= 900
+MN_SOURCES := -f dv/mn/tb_mn.f
+MN_TOPS := small large
+MN_TOP_SOURCES = -f rtl/lse_noc_$(1).f -f dv/common/checkers.f -f rtl/misc/checkers.f \
+	-f dv/mn/tb_top_$(1).f
+MN_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--coverage-line --coverage-user -O1
+
+MN_RESULTS := $(foreach s,$(MN_SEEDS),$(MN_BUILD)/unit_seed$(s).sim.result) \
+	$(MN_BUILD)/unit_random1.sim.result \
+	$(MN_BUILD)/unit_seed1.vl.result \
+	$(foreach t,$(MN_TOPS),$(MN_BUILD)/top_$(t).sim.result) \
+	$(MN_BUILD)/top_small.vl.result
+
+# The large build is not compiled by Verilator here: its C++ build alone runs
+# past half an hour, so its smoke test runs in the simulator only.
+
+UNIT_TESTS += test-mn
+
+.PHONY: test-mn mn-force
+
+test-mn: $(MN_RESULTS)
+	@dv/bin/summary.sh $(MN_RESULTS)
+
+# A run passes only when it exits with zero and its last count line reports no
+# failure, so a crash, a time-out or a missing tool counts as a failure.
+$(MN_BUILD)/unit_seed%.sim.result: mn-force
+	@mkdir -p $(MN_BUILD)
+	$(if $(sim_run),,$(error sim_run is not defined: include the tool settings))
+	@timeout $(MN_TIMEOUT) $(call sim_run,$(MN_SOURCES) +seed=$*,tb_mn,$*) \
+		> $(MN_BUILD)/unit_seed$*.sim.log 2>&1; \
+		dv/bin/verdict.sh $$? $(MN_BUILD)/unit_seed$*.sim.log "misc node seed $* simulator" > $@
+
+# Same testbench with every flop of the misc node starting from a random value.
+$(MN_BUILD)/unit_random%.sim.result: mn-force
+	@mkdir -p $(MN_BUILD)
+	$(if $(sim_run),,$(error sim_run is not defined: include the tool settings))
+	@timeout $(MN_TIMEOUT) $(call sim_run,$(MN_SOURCES) +seed=$* \
+		$(call SIM_RANDOM_START,$*,lse_misc_node),tb_mn,$*) \
+		> $(MN_BUILD)/unit_random$*.sim.log 2>&1; \
+		dv/bin/verdict.sh $$? $(MN_BUILD)/unit_random$*.sim.log \
+		"misc node random start $* simulator" > $@
+
+$(MN_BUILD)/unit_seed%.vl.result: mn-force
+	@mkdir -p $(MN_BUILD)/vl/unit $(MN_BUILD)/coverage
+	@( verilator $(MN_VERILATOR_FLAGS) --top-module tb_mn -Mdir $(MN_BUILD)/vl/unit -o tb_mn \
+		$(MN_SOURCES) > $(MN_BUILD)/vl_unit_build.log 2>&1 \
+		&& timeout $(MN_TIMEOUT) $(MN_BUILD)/vl/unit/tb_mn +seed=$* \
+		+verilator+coverage+file+$(MN_BUILD)/coverage/unit_seed$*.dat ) \
+		> $(MN_BUILD)/unit_seed$*.vl.log 2>&1; \
+		dv/bin/verdict.sh $$? $(MN_BUILD)/unit_seed$*.vl.log "misc node seed $* verilator" > $@
+
+$(MN_BUILD)/top_%.sim.result: mn-force
+	@mkdir -p $(MN_BUILD)
+	$(if $(sim_run),,$(error sim_run is not defined: include the tool settings))
+	@timeout $(MN_TIMEOUT) $(call sim_run,$(call MN_TOP_SOURCES,$*),tb_top,1) \
+		> $(MN_BUILD)/top_$*.sim.log 2>&1; \
+		dv/bin/verdict.sh $$? $(MN_BUILD)/top_$*.sim.log "$* top smoke simulator" > $@
+
+$(MN_BUILD)/top_%.vl.result: mn-force
+	@mkdir -p $(MN_BUILD)/vl/top_$* $(MN_BUILD)/coverage
+	@( verilator $(MN_VERILATOR_FLAGS) --top-module tb_top -Mdir $(MN_BUILD)/vl/top_$* -o tb_top \
+		$(call MN_TOP_SOURCES,$*) > $(MN_BUILD)/vl_top_$*_build.log 2>&1 \
+		&& timeout $(MN_TIMEOUT) $(MN_BUILD)/vl/top_$*/tb_top \
+		+verilator+coverage+file+$(MN_BUILD)/coverage/top_$*.dat ) \
+		> $(MN_BUILD)/top_$*.vl.log 2>&1; \
+		dv/bin/verdict.sh $$? $(MN_BUILD)/top_$*.vl.log "$* top smoke verilator" > $@

@@ -1,0 +1,8 @@
+-f rtl/common/common.f
+-f rtl/xp/xp.f
+-f rtl/cp/cp.f
+-f rtl/mem/mem.f
+-f rtl/hn/hn.f
+-f rtl/misc/misc.f
+rtl/top/lse_dev_tieoff.sv
+rtl/top/lse_noc_core.sv

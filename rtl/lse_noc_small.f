@@ -1,0 +1,2 @@
+-f rtl/lse_noc_core.f
+rtl/top/lse_noc_small.sv
