@@ -1,0 +1,362 @@
+Home slice
+----------
+
+A slice is a tracker of request entries feeding one pipeline that reads the
+snoop filter and the system cache tags in parallel, decides, and writes both
+back at fixed stages. Everything that waits for the network (snoop answers,
+memory fills, write data, CompAck) waits in the entry, and the entry comes
+back to the pipeline as a new pass when the event arrives. No unit blocks on
+another: REQ ingress allocates or retries, the snoop engine and the memory
+request unit work from per-entry flags, and all data lands in slots reserved
+before it is asked for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``lse_hn_slice``
+     - ingress registers, parity checks, credit grants, egress arbitration and
+       credit counters, configuration page, unit registers (``lse_hn_regs``)
+   * - ``lse_hn_tracker``
+     - entry state, allocation, wait chains, retirement, entry responses
+   * - ``lse_hn_retry``
+     - QoS class counts, admission, grant queues, RetryAck and PCrdGrant
+   * - ``lse_hn_cam``
+     - line and victim CAM, tail bits and next pointers of the wait chains
+   * - ``lse_hn_pipe``, ``lse_hn_decide``
+     - pass arbiter, arrays, decision, victim check, hit data queue
+   * - ``lse_hn_snoop``
+     - SNP issue, response collection, forward ordering
+   * - ``lse_hn_data``
+     - data slots, fills, write data, CompData and write data senders
+   * - ``lse_hn_mem``
+     - ReadNoSnp and WriteNoSnpFull towards the memory ports, home address
+       map, per-port limits
+   * - ``lse_hn_vb``
+     - eight-entry victim buffer for dirty back-invalidation data
+   * - ``lse_hn_chk``
+     - bound checker (``lse_hn_bind``)
+
+Entries and slots
+~~~~~~~~~~~~~~~~~
+
+The tracker has ``TrackerEntries`` entries (64, and 4 or 8 in proof and
+smoke runs). The last entry is kept for maintenance work and never takes a
+request. The entry index is the DBID of every response and the TxnID of
+every snoop and memory request, so an answer finds its entry without a
+search. Snoop TxnIDs carry bit 6 set for a back-invalidation, and memory
+TxnIDs are slot numbers, where slots 0 to ``TrackerEntries - 1`` are the
+entries and the next eight are the victim buffer.
+
+Slot data lives in two ``lse_ram_1r1w`` arrays, one per DAT beat, each
+``TrackerEntries + 8`` words of 261 bits (data, four poison bits and an error
+flag). DAT ingress writes one beat per cycle. The sender reads one beat per
+cycle for CompData or write data, and an install pass reads both beats at
+once at L+3, taking the read ports from the sender for that cycle.
+
+Admission and retry
+~~~~~~~~~~~~~~~~~~~
+
+The REQ queue is four flits deep and its storage is the ingress register. Its
+head is decided in the cycle it appears: PCrdReturn releases a grant,
+anything else is admitted or answered with RetryAck. The free entry is chosen
+a cycle ahead by a priority encoder on the registered free vector.
+
+Each class *c* (``qos[3:2]``) counts entries held (``used``) and grants
+outstanding (``granted``). Its shortfall is ``min - used - granted`` when
+positive. With ``avail = free - Σ granted``, a class fits when ``avail`` is
+greater than the sum of the other classes' shortfalls.
+
+- A request with ``allow_retry`` set is admitted only while no class has
+  waiters and its class fits.
+- A request with ``allow_retry`` clear uses one grant of its class.
+- A retried requester is pushed into its class queue once, with a count of
+  grants owed. Each cycle with room in the RSP queue, one grant goes to the
+  highest class below its minimum that has waiters and fits, otherwise to the
+  highest class with waiters that fits. The head is popped and pushed back to
+  the tail while it is still owed grants.
+
+Reset minimums are 4 per class with 32 entries or more, and 0 below that,
+because four classes of four would not fit a small tracker.
+
+Point of serialization
+~~~~~~~~~~~~~~~~~~~~~~
+
+``lse_hn_cam`` holds every entry's line, a tail bit per entry and a next
+pointer. An admitted request is compared with the tail of every valid entry,
+the victim line of every entry that holds one, the victim buffer lines and the
+two victim checks in flight in the pipeline (L+6 and L+7). The outcome is one
+of:
+
+- match on a tail: the request sleeps behind it and becomes the new tail,
+- match on a victim buffer line: blocked until that entry frees,
+- match on an entry's victim: blocked until the victim is released, and moved
+  to the victim buffer entry if the back-invalidation returned dirty data,
+- no match: a first pass is requested.
+
+A retiring entry wakes its successor. One entry retires per cycle, and a
+request that matches the tail retiring in the same cycle does not sleep.
+Only the owner of a line (not sleeping, not blocked) ever has a pass, so one
+transaction per line is active.
+
+Pipeline
+~~~~~~~~
+
+Cycle numbers are those of the arrays, with L the lookup cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - action
+   * - A
+     - round-robin arbiter over ``2 x TrackerEntries`` requests (entry passes,
+       then victim passes), the winner's fields are muxed into the issue
+       register
+   * - L
+     - hazard check, then lookup of the filter, the tags and both pseudo-LRU
+       files in the same cycle. A held pass is dropped and arbitrates again.
+   * - L+3
+     - slot read for passes that may install a line
+   * - L+4
+     - decision (``lse_hn_decide``) from the filter and tag results. On a tag
+       hit the data array is read at once. Victim masks go to the pseudo-LRU.
+   * - L+5
+     - action register, applied by the tracker, snoop engine, data unit,
+       memory unit and victim buffer. Filter and tag write-back, data array
+       write of an install, pseudo-LRU touches.
+   * - L+6
+     - filter victim line registered and compared with the CAM
+   * - L+7
+     - victim claimed or excluded. Data array result enters the hit queue.
+   * - L+8, L+9
+     - the two hit beats leave through the DAT egress register
+
+A pass is held at L while:
+
+- any array is still sweeping,
+- the filter or tag bank of its set is busy,
+- a pass in L+1 to L+5 has the same set (the arrays have no bypass, and L+6
+  is covered by ``bank_busy``),
+- the pass two cycles ahead may install a line in the same bank, because its
+  data write at L+5 makes the bank busy in this pass's data read cycle.
+
+A pass is replayed (its entry requests the same pass again) when:
+
+- the filter misses, the set is full and the entry has no claimed victim. The
+  pass only asks the pseudo-LRU for a victim, excluding the entry's excluded
+  ways and lost, rebuild-pending and double-error ways. At L+7 a busy victim
+  is added to the exclusions and a free one is claimed into the CAM. When no
+  way is left the exclusions are cleared.
+- a claimed victim has an owner and no victim buffer entry is free,
+- a hit needs the hit queue and it has no room for one more line.
+
+Hit latency
+~~~~~~~~~~~
+
+Counted from the REQ ingress register (T0): allocation at T0, arbitration at
+T1, lookup at T2, decision and data read at T6, corrected line at T9, hit queue
+at T10 and the first beat in the DAT egress register at T11. The smoke test
+measures 11 cycles for a ReadShared hit in an idle slice.
+
+Decisions
+~~~~~~~~~
+
+The first pass decides from the filter entry of the line with the requester's
+own presence bit dropped (it may have dropped the line silently). "Owner"
+below is an owner other than the requester, "holders" are the other presence
+bits and the owner. "Home data" means CompData straight from the data array
+on a tag hit, and otherwise a ReadNoSnp into the entry's slot, CompData from
+the slot and an install pass once the fill is in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - request
+     - filter
+     - first pass
+   * - ReadShared, ReadClean, ReadNotSharedDirty
+     - owner
+     - SnpSharedFwd, SnpCleanFwd or SnpNotSharedDirtyFwd to the owner,
+       completion pass
+   * - 
+     - other holders
+     - home data SC
+   * - 
+     - none
+     - home data UC, requester becomes unique owner
+   * - ReadUnique
+     - none
+     - home data UC
+   * - 
+     - owner is the only holder
+     - SnpUniqueFwd, completion pass
+   * - 
+     - otherwise
+     - SnpUnique to the holders except the owner, SnpUniqueFwd to the owner
+       once they have answered, completion pass
+   * - CleanUnique
+     - no holders
+     - Comp UC
+   * - 
+     - holders
+     - SnpCleanInvalid to the holders, completion pass
+   * - CleanUnique, requester not present
+     - 
+     - runs as ReadUnique
+   * - ReadOnce
+     - owner
+     - SnpOnceFwd, completion pass
+   * - 
+     - no owner
+     - home data I
+   * - ReadNoSnp
+     - 
+     - home data UC
+   * - WriteUniqueFull
+     - holders
+     - SnpMakeInvalid to the holders, completion pass
+   * - 
+     - none
+     - CompDBIDResp
+   * - WriteBackFull, WriteCleanFull, WriteEvictFull, WriteNoSnpFull
+     - 
+     - CompDBIDResp
+   * - Evict
+     - 
+     - Comp, requester's presence bit dropped
+   * - anything else
+     - 
+     - NDERR (see the interface specification)
+
+Requests that add the requester to the filter and miss in it take a free way,
+or a claimed victim way whose holders are sent SnpCleanInvalid. If the victim
+has an owner, a victim buffer entry is reserved at the same time for the data
+that may return.
+
+The completion pass runs once every snoop answer is in. It rewrites the
+filter entry with every holder that answered I removed and the requester
+added, and then:
+
+- the owner forwarded the data: nothing more,
+- snoop data is in the slot: CompData from the slot (UD_PD for ReadUnique
+  when the data is dirty). Dirty data under ReadShared, ReadOnce or
+  CleanUnique is written to memory and the cache copy of the line dropped.
+- otherwise: home data,
+- CleanUnique: Comp UC, WriteUniqueFull: CompDBIDResp.
+
+The write data pass runs when both beats are in. A CopyBack counts only while
+the filter still shows the writer, which resolves the race with a snoop that
+took the line first. Dirty WriteBackFull data and WriteEvictFull data are
+installed in the cache (the hit way, else an invalid or clean victim way) and
+written to memory when no way can take them. WriteCleanFull, WriteNoSnpFull
+and WriteUniqueFull data go to memory and the cache copy is dropped.
+
+The cache is non-inclusive. A cache copy may be stale only while the filter
+shows an owner, and the home never uses its copy then. Dirty data that the
+home sends to memory drops the cache copy in the same pass, and a
+back-invalidation that returned dirty data runs a victim pass on its line
+before the victim is released.
+
+Victims
+~~~~~~~
+
+Filter victims are never a busy line. The victim is compared with every
+entry's line, every claimed victim and the victim buffer, and with the
+request allocated in the same cycle. The entry then holds the victim in the
+CAM until every back-invalidation answer is in.
+
+System cache victims are chosen among invalid and clean ways only, and
+without the CAM check. A clean way holds nothing that memory lacks, and every
+pass that uses cache data reads the tags and the data in the same pass, so
+dropping a clean copy from under an active entry only turns its next pass
+into a miss. Dirty ways are never victims. When a set has no clean way the
+install is skipped and dirty data goes to memory.
+
+Snoop engine
+~~~~~~~~~~~~
+
+Per entry, the engine keeps a to-send and an awaited vector for the line and
+another pair for the victim. An arbiter picks an entry a cycle ahead, the
+next stage takes its lowest pending cluster and registers one SNP flit, so
+one snoop leaves per cycle. Answers clear the awaited bit (data answers on
+their second beat). The outcome per entry (clusters that answered I, a holder
+that answered SD, forwarded, data in the slot, data dirty) is read by the
+completion pass. A SnpUniqueFwd that waits for the other holders is queued
+when the awaited vector empties.
+
+Memory requests
+~~~~~~~~~~~~~~~
+
+Reads are issued only for an entry's own slot. Writes come from an entry's
+slot or a victim buffer entry. One round-robin arbiter picks a job, the home
+address map takes two cycles, and the job is sent if its port is below its
+limit, otherwise it returns to its flag. Reads count from REQ to the second
+CompData beat, writes from REQ to CompDBIDResp, after which the write data is
+sent from the slot. Reset limits are 64 and 32 divided by the slice count.
+
+Errors
+~~~~~~
+
+REQ, RSP and DAT headers are checked at ingress and recorded as uncontainable,
+and bad data bytes poison their granule and are recorded as deferred. A fill
+with DERR keeps its poison and is returned with DERR. Unknown RSP and DAT
+opcodes, SNP flits and a request without allow_retry that finds no grant are
+recorded as protocol errors (uncontainable).
+
+Array errors are not handled yet. The decision treats a double-bit tag as an
+invalid way and ignores single-bit flags, so corrected rows are not written
+back, nothing is counted in the error record and double-bit data errors
+travel only as the poison the data array adds.
+
+Verification
+~~~~~~~~~~~~
+
+``dv/hn/smoke`` holds directed and random tests with four cluster models and
+a memory model written from the home protocol model's requester rules. Each
+received line is compared with the last value stored, copies are checked for
+one unique or dirty holder every cycle, and the home's copy of every line
+without a dirty holder is read back with ReadNoSnp at the end. The bound
+checker and the array checkers are active. ``make test-hn-smoke`` runs the
+list below on the simulator and the first run again on Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - contents
+     - result
+   * - ``hn_smoke_all``
+     - read paths with forwarding, writes, Evict, writeback race, 400 random
+       operations on four lines, 20 lines in one filter set, hit latency
+     - 9,239 passed, 0 failed (Verilator 9,462, 0 failed)
+   * - ``hn_smoke_random_2``
+     - 3,000 random operations, seed 2
+     - 10,218 passed, 0 failed
+   * - ``hn_smoke_retry``
+     - 8 entries, 2,000 random operations with RetryAck and PCrdGrant
+     - 7,971 passed, 0 failed
+   * - ``hn_smoke_small_filter``
+     - 4 filter sets, every test, so most fills evict a filter way
+     - 9,686 passed, 0 failed
+
+A run with 4 entries and 4 filter sets (the proof size) also passes (3,776
+checks, 72 retries). No formal proof, synthesis or timing run has been made
+of the slice.
+
+Not built yet
+~~~~~~~~~~~~~
+
+- Partial writes (WriteBackPtl, WriteNoSnpPtl, WriteUniquePtl), atomics,
+  exclusives, stash requests, DVM, CleanShared, CleanInvalid, MakeInvalid and
+  MakeUnique. They are answered with NDERR.
+- Array error handling (above), LOST ways and rebuild by broadcast, the
+  maintenance entry's transactions, the scrubber, way partitions, the
+  isolation purge (``hn_cp_purge_busy`` is always low) and isolated-owner
+  poisoning.
+- Dirty system cache victims and the victim buffer path for them.
+- The check against the pipeline model, which had not reported when this was
+  written. The decisions follow the message model's rules.

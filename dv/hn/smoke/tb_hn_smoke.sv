@@ -1,0 +1,850 @@
+// Directed and random smoke tests of one home slice with four cluster models.
+module tb;
+  import lse_pkg::*;
+
+  parameter int unsigned Entries = 64;
+  parameter int unsigned SfSetsP = 2048;
+  parameter int unsigned RandomOps = 400;
+
+  localparam int unsigned Clusters = 4;
+  localparam int unsigned Lines = 28;
+  localparam node_id_t HomeId = 7'h02;
+
+  function automatic logic [15:0][6:0] cluster_ids();
+    logic [15:0][6:0] ids = '0;
+    for (int i = 0; i < Clusters; i++) ids[i] = cluster_node_id(BUILD_SMALL, i);
+    return ids;
+  endfunction
+
+  function automatic logic [5:0][6:0] mem_ids();
+    logic [5:0][6:0] ids = '0;
+    for (int i = 0; i < 2; i++) ids[i] = mem_node_id(BUILD_SMALL, i);
+    return ids;
+  endfunction
+
+  localparam logic [15:0][6:0] ClusterIds = cluster_ids();
+  localparam logic [5:0][6:0] MemIds = mem_ids();
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic noc_ready = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT
+  req_chan_t hn_xp_req, xp_hn_req;
+  rsp_chan_t hn_xp_rsp, xp_hn_rsp;
+  snp_chan_t hn_xp_snp, xp_hn_snp;
+  dat_chan_t hn_xp_dat, xp_hn_dat;
+  logic xp_hn_req_crd, hn_xp_req_crd, xp_hn_rsp_crd, hn_xp_rsp_crd;
+  logic xp_hn_snp_crd, hn_xp_snp_crd, xp_hn_dat_crd, hn_xp_dat_crd;
+  cfg_req_t xp_hn_cfg;
+  cfg_rsp_t hn_xp_cfg;
+  ras_irq_t hn_misc_irq;
+  logic hn_ready;
+  logic [Clusters-1:0] hn_cp_purge_busy;
+
+  lse_hn_slice #(
+      .NodeId        (HomeId),
+      .SliceIndex    (0),
+      .Clusters      (Clusters),
+      .ClusterIds    (ClusterIds),
+      .ScSets        (512),
+      .MemPorts      (2),
+      .MemIds        (MemIds),
+      .Slices        (2),
+      .TrackerEntries(Entries),
+      .SfSets        (SfSetsP)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .noc_ready       (noc_ready),
+      .hn_xp_req       (hn_xp_req),
+      .xp_hn_req_crd   (xp_hn_req_crd),
+      .xp_hn_req       (xp_hn_req),
+      .hn_xp_req_crd   (hn_xp_req_crd),
+      .hn_xp_rsp       (hn_xp_rsp),
+      .xp_hn_rsp_crd   (xp_hn_rsp_crd),
+      .xp_hn_rsp       (xp_hn_rsp),
+      .hn_xp_rsp_crd   (hn_xp_rsp_crd),
+      .hn_xp_snp       (hn_xp_snp),
+      .xp_hn_snp_crd   (xp_hn_snp_crd),
+      .xp_hn_snp       (xp_hn_snp),
+      .hn_xp_snp_crd   (hn_xp_snp_crd),
+      .hn_xp_dat       (hn_xp_dat),
+      .xp_hn_dat_crd   (xp_hn_dat_crd),
+      .xp_hn_dat       (xp_hn_dat),
+      .hn_xp_dat_crd   (hn_xp_dat_crd),
+      .xp_hn_cfg       (xp_hn_cfg),
+      .hn_xp_cfg       (hn_xp_cfg),
+      .hn_misc_irq     (hn_misc_irq),
+      .hn_ready        (hn_ready),
+      .cp_hn_isolate   ('0),
+      .hn_cp_purge_busy(hn_cp_purge_busy)
+  );
+
+  // CHECK COUNTS
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // LINES AND VALUES
+  // A line holds one 64-bit value repeated in its eight granules.
+  typedef enum int {
+    I,
+    UC,
+    UD,
+    SC,
+    SD
+  } state_e;
+
+  logic [63:0] golden[Lines];
+  logic [63:0] memory[line_addr_t];
+  line_addr_t line_addr[Lines];
+
+  function automatic logic [63:0] init_value(line_addr_t line);
+    return {22'h2a5a5, line} ^ 64'h0123_4567_89ab_cdef;
+  endfunction
+
+  function automatic logic [63:0] mem_read(line_addr_t line);
+    if (memory.exists(line)) return memory[line];
+    return init_value(line);
+  endfunction
+
+  function automatic int line_index(line_addr_t line);
+    for (int l = 0; l < Lines; l++) if (line_addr[l] == line) return l;
+    return -1;
+  endfunction
+
+  function automatic int cluster_of(node_id_t id);
+    for (int c = 0; c < Clusters; c++) if (ClusterIds[c] == id) return c;
+    return -1;
+  endfunction
+
+  function automatic bit is_mem(node_id_t id);
+    return id == MemIds[0] || id == MemIds[1];
+  endfunction
+
+  // FABRIC QUEUES INTO THE SLICE
+  req_flit_t q_req[$];
+  rsp_flit_t q_rsp[$];
+  dat_flit_t q_dat[$];
+  int crd_req = 0, crd_rsp = 0, crd_dat = 0;
+  int ret_req = 0, ret_rsp = 0, ret_snp = 0, ret_dat = 0;  // credits owed to the slice
+  int init_credits = 0;
+
+  // delayed memory responses
+  typedef struct {
+    longint    due;
+    bit        is_dat;
+    rsp_flit_t rsp;
+    dat_flit_t dat;
+  } delayed_t;
+  delayed_t delayed[$];
+  int mem_latency = 12;
+
+  function automatic dat_flit_t make_dat(node_id_t src, node_id_t tgt, txn_id_t txn, dat_op_e op,
+                                         resp_e resp, logic beat, logic [63:0] value);
+    dat_flit_t f = '0;
+    f.src_id  = src;
+    f.tgt_id  = tgt;
+    f.txn_id  = txn;
+    f.opcode  = op;
+    f.resp    = resp;
+    f.data_id = beat;
+    f.byte_en = '1;
+    f.data    = {4{value}};
+    f.home_nid = HomeId;
+    f.data_par = data_byte_parity(f.data);
+    f.hdr_par = dat_hdr_parity(f);
+    return f;
+  endfunction
+
+  function automatic rsp_flit_t make_rsp(node_id_t src, node_id_t tgt, txn_id_t txn, rsp_op_e op,
+                                         resp_e resp);
+    rsp_flit_t f = '0;
+    f.src_id = src;
+    f.tgt_id = tgt;
+    f.txn_id = txn;
+    f.opcode = op;
+    f.resp = resp;
+    f.hdr_par = rsp_hdr_parity(f);
+    return f;
+  endfunction
+
+  // CLUSTER MODELS
+  state_e         cstate            [Clusters] [Lines];
+  logic    [63:0] cdata             [Clusters] [Lines];
+  bit             pend              [Clusters] [Lines];
+  req_op_e        pend_op           [Clusters] [Lines];
+  bit             retried           [Clusters] [Lines];
+  int             pcredits          [Clusters];
+  int             beats             [Clusters] [Lines];
+  logic    [63:0] rx_value          [Clusters] [Lines];
+  resp_e          rx_resp           [Clusters] [Lines];
+  bit             rx_poison         [Clusters] [Lines];
+  int             snoops_seen       [Clusters];
+  int             retry_acks = 0;
+  int             pcrd_grants = 0;
+  int             snp_fwd_count = 0;
+  int             mem_reads = 0;
+  int             mem_writes = 0;
+  logic    [63:0] pend_wr_value     [Clusters] [Lines];
+
+  function automatic txn_id_t txn_of(int c, int l);
+    return txn_id_t'((c << 5) | l);
+  endfunction
+
+  task automatic send_req(int c, int l, req_op_e op, bit allow_retry);
+    req_flit_t f = '0;
+    f.src_id = ClusterIds[c];
+    f.tgt_id = HomeId;
+    f.txn_id = txn_of(c, l);
+    f.opcode = op;
+    f.addr = {line_addr[l], 6'h0};
+    f.size = 3'd6;
+    f.allow_retry = allow_retry;
+    f.qos = 4'h8;
+    f.pcrd_type = 2'd2;
+    f.snp_attr = 1'b1;
+    f.exp_comp_ack = op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_CLEAN, REQ_CLEAN_UNIQUE};
+    f.hdr_par = req_hdr_parity(f);
+    q_req.push_back(f);
+  endtask
+
+  task automatic issue(int c, int l, req_op_e op);
+    pend[c][l]    = 1'b1;
+    pend_op[c][l] = op;
+    retried[c][l] = 1'b0;
+    beats[c][l]   = 0;
+    if (op == REQ_EVICT) begin
+      cstate[c][l] = I;
+    end
+    send_req(c, l, op, 1'b1);
+  endtask
+
+  // A store takes a unique copy to UD with a fresh value.
+  task automatic store(int c, int l);
+    check(cstate[c][l] inside {UC, UD}, $sformatf("store by cluster %0d without a unique copy", c));
+    golden[l] = golden[l] + 64'h1_0000_0001;
+    cdata[c][l] = golden[l];
+    cstate[c][l] = UD;
+  endtask
+
+  function automatic resp_e copy_back_resp(state_e s);
+    case (s)
+      UD: return RESP_UC_PD;
+      SD: return RESP_SD_PD;
+      UC: return RESP_UC;
+      SC: return RESP_SC;
+      default: return RESP_I;
+    endcase
+  endfunction
+
+  function automatic state_e state_of(resp_e r);
+    case (r)
+      RESP_UC: return UC;
+      RESP_SC: return SC;
+      RESP_UC_PD: return UD;
+      RESP_SD_PD: return SD;
+      default: return I;
+    endcase
+  endfunction
+
+  // snoop handling, from the requester rules of the home protocol model
+  task automatic cluster_snoop(int c, snp_flit_t s);
+    int l = line_index(s.addr[PaWidth-1:6]);
+    bit wb_pending;
+    node_id_t home = s.src_id;
+    snoops_seen[c]++;
+    if (l < 0) begin
+      check(0, "snoop for an unknown line");
+      return;
+    end
+    wb_pending = pend[c][l] && pend_op[c][l] inside {REQ_WRITE_BACK_FULL, REQ_WRITE_EVICT_FULL};
+    if (cstate[c][l] == I) begin
+      q_rsp.push_back(make_rsp(ClusterIds[c], home, s.txn_id, RSP_SNP_RESP, RESP_I));
+    end else if (wb_pending || s.opcode inside {SNP_UNIQUE, SNP_CLEAN_INVALID}) begin
+      if (cstate[c][l] inside {UD, SD}) begin
+        for (int b = 0; b < 2; b++)
+        q_dat.push_back(
+            make_dat(ClusterIds[c], home, s.txn_id, DAT_SNP_RESP_DATA, RESP_I_PD, b[0], cdata[c][l]
+            ));
+      end else begin
+        q_rsp.push_back(make_rsp(ClusterIds[c], home, s.txn_id, RSP_SNP_RESP, RESP_I));
+      end
+      cstate[c][l] = I;
+    end else if (s.opcode inside {SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_NOT_SHARED_DIRTY_FWD, SNP_UNIQUE_FWD}) begin
+      int t = cluster_of(s.fwd_nid);
+      resp_e give;
+      rsp_flit_t r;
+      snp_fwd_count++;
+      if (s.opcode == SNP_UNIQUE_FWD) begin
+        give = (cstate[c][l] inside {UD, SD}) ? RESP_UC_PD : RESP_UC;
+        cstate[c][l] = I;
+      end else begin
+        give = RESP_SC;
+        if (cstate[c][l] == UD) cstate[c][l] = SD;
+        else if (cstate[c][l] == UC) cstate[c][l] = SC;
+      end
+      // forwarded data goes straight to the requester
+      for (int b = 0; b < 2; b++) begin
+        dat_flit_t d = make_dat(
+            ClusterIds[c], s.fwd_nid, s.fwd_txn_id, DAT_COMP_DATA, give, b[0], cdata[c][l]
+        );
+        d.dbid = dbid_t'(s.txn_id);
+        d.comp_ack_req = 1'b1;
+        cluster_dat(t, d);
+      end
+      r = make_rsp(
+          ClusterIds[c],
+          home,
+          s.txn_id,
+          RSP_SNP_RESP_FWDED,
+          cstate[c][l] == SD ? RESP_SD : cstate[c][l] == SC ? RESP_SC : RESP_I
+      );
+      r.fwd_state = give;
+      r.hdr_par = rsp_hdr_parity(r);
+      q_rsp.push_back(r);
+    end else begin
+      check(0, $sformatf("cluster %0d: unexpected snoop %s", c, s.opcode.name()));
+    end
+  endtask
+
+  task automatic cluster_dat(int c, dat_flit_t d);
+    int l = d.txn_id & 5'h1f;
+    check(d.tgt_id == ClusterIds[c], "data flit to the wrong cluster");
+    // a CleanUnique whose copy was taken meanwhile is answered with data
+    check(
+        pend[c][l] && (pend_op[c][l] inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_CLEAN,
+                                                REQ_READ_NO_SNP} ||
+                         (pend_op[c][l] == REQ_CLEAN_UNIQUE && cstate[c][l] == I)),
+        $sformatf(
+        "cluster %0d line %0d: CompData with no read in flight (%s, state %s)",
+        c,
+        l,
+        pend_op[c][l].name(),
+        cstate[c][l].name()
+        ));
+    check(d.opcode == DAT_COMP_DATA, "cluster data is CompData");
+    beats[c][l]++;
+    rx_value[c][l]  = d.data[63:0];
+    rx_resp[c][l]   = d.resp;
+    rx_poison[c][l] = d.poison != '0;
+    if (beats[c][l] == 2) begin
+      rsp_flit_t ack;
+      pend[c][l]  = 1'b0;
+      beats[c][l] = 0;
+      if (pend_op[c][l] != REQ_READ_NO_SNP) begin
+        check(rx_value[c][l] == golden[l], $sformatf(
+              "cluster %0d line %0d: CompData %h, expected %h", c, l, rx_value[c][l], golden[l]));
+        cstate[c][l] = state_of(d.resp);
+        cdata[c][l]  = rx_value[c][l];
+      end
+      if (d.comp_ack_req) begin
+        ack = make_rsp(ClusterIds[c], d.home_nid, txn_id_t'(d.dbid), RSP_COMP_ACK, RESP_I);
+        q_rsp.push_back(ack);
+      end
+    end
+  endtask
+
+  task automatic cluster_rsp(int c, rsp_flit_t r);
+    int l = r.txn_id & 5'h1f;
+    case (r.opcode)
+      RSP_RETRY_ACK: begin
+        retry_acks++;
+        check(pend[c][l], "RetryAck with no request");
+        retried[c][l] = 1'b1;
+      end
+      RSP_PCRD_GRANT: begin
+        pcrd_grants++;
+        pcredits[c]++;
+      end
+      RSP_COMP: begin
+        check(pend[c][l], "Comp with no request");
+        if (pend_op[c][l] == REQ_CLEAN_UNIQUE) begin
+          cstate[c][l] = (cstate[c][l] == SD) ? UD : UC;
+          q_rsp.push_back(make_rsp(ClusterIds[c], r.src_id, txn_id_t'(r.dbid), RSP_COMP_ACK, RESP_I
+                          ));
+        end
+        pend[c][l] = 1'b0;
+      end
+      RSP_COMP_DBID_RESP: begin
+        check(pend[c][l], "CompDBIDResp with no request");
+        if (pend_op[c][l] inside {REQ_WRITE_BACK_FULL, REQ_WRITE_EVICT_FULL}) begin
+          for (int b = 0; b < 2; b++)
+          q_dat.push_back(make_dat(
+                          ClusterIds[c],
+                          r.src_id,
+                          txn_id_t'(r.dbid),
+                          DAT_COPY_BACK_WR_DATA,
+                          copy_back_resp(
+                              cstate[c][l]
+                          ),
+                          b[0],
+                          cdata[c][l]
+                          ));
+          cstate[c][l] = I;
+        end else begin
+          for (int b = 0; b < 2; b++)
+          q_dat.push_back(make_dat(
+                          ClusterIds[c],
+                          r.src_id,
+                          txn_id_t'(r.dbid),
+                          DAT_NON_COPY_BACK_WR_DATA,
+                          RESP_I,
+                          b[0],
+                          pend_wr_value[c][l]
+                          ));
+        end
+        pend[c][l] = 1'b0;
+      end
+      default: check(0, $sformatf("cluster %0d: unexpected response %s", c, r.opcode.name()));
+    endcase
+  endtask
+
+  // MEMORY MODEL
+  line_addr_t wr_line_of_dbid[int];
+  int next_dbid = 0;
+
+  task automatic mem_req(req_flit_t f);
+    delayed_t   d;
+    line_addr_t line = f.addr[PaWidth-1:6];
+    d.due = cycle + mem_latency + $urandom_range(0, 6);
+    if (f.opcode == REQ_READ_NO_SNP) begin
+      mem_reads++;
+      for (int b = 0; b < 2; b++) begin
+        d.is_dat = 1'b1;
+        d.dat =
+            make_dat(f.tgt_id, f.src_id, f.txn_id, DAT_COMP_DATA, RESP_UC, b[0], mem_read(line));
+        delayed.push_back(d);
+      end
+    end else if (f.opcode == REQ_WRITE_NO_SNP_FULL) begin
+      mem_writes++;
+      d.is_dat = 1'b0;
+      d.rsp = make_rsp(f.tgt_id, f.src_id, f.txn_id, RSP_COMP_DBID_RESP, RESP_I);
+      d.rsp.dbid = dbid_t'(next_dbid);
+      d.rsp.hdr_par = rsp_hdr_parity(d.rsp);
+      wr_line_of_dbid[next_dbid] = line;
+      next_dbid = (next_dbid + 1) % 48;
+      delayed.push_back(d);
+    end else begin
+      check(0, "memory port got an unexpected request");
+    end
+  endtask
+
+  task automatic mem_dat(dat_flit_t d);
+    check(d.opcode == DAT_NON_COPY_BACK_WR_DATA, "memory write data opcode");
+    check(wr_line_of_dbid.exists(d.txn_id), "memory write data for no write");
+    if (wr_line_of_dbid.exists(d.txn_id)) memory[wr_line_of_dbid[d.txn_id]] = d.data[63:0];
+  endtask
+
+  // FABRIC
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    xp_hn_req <= '0;
+    xp_hn_rsp <= '0;
+    xp_hn_dat <= '0;
+    xp_hn_snp <= '0;
+    xp_hn_req_crd <= 1'b0;
+    xp_hn_rsp_crd <= 1'b0;
+    xp_hn_snp_crd <= 1'b0;
+    xp_hn_dat_crd <= 1'b0;
+    if (rst_n) begin
+      // credits from the slice
+      if (hn_xp_req_crd) crd_req++;
+      if (hn_xp_rsp_crd) crd_rsp++;
+      if (hn_xp_dat_crd) crd_dat++;
+      check(!hn_xp_snp_crd, "the slice grants no SNP credits");
+
+      // our credits towards the slice egress, four per channel
+      if (noc_ready && init_credits < 4) begin
+        init_credits++;
+        xp_hn_req_crd <= 1'b1;
+        xp_hn_rsp_crd <= 1'b1;
+        xp_hn_snp_crd <= 1'b1;
+        xp_hn_dat_crd <= 1'b1;
+      end else begin
+        if (ret_req > 0) begin
+          ret_req--;
+          xp_hn_req_crd <= 1'b1;
+        end
+        if (ret_rsp > 0) begin
+          ret_rsp--;
+          xp_hn_rsp_crd <= 1'b1;
+        end
+        if (ret_snp > 0) begin
+          ret_snp--;
+          xp_hn_snp_crd <= 1'b1;
+        end
+        if (ret_dat > 0) begin
+          ret_dat--;
+          xp_hn_dat_crd <= 1'b1;
+        end
+      end
+
+      // slice egress
+      if (hn_xp_req.valid) begin
+        check(hn_xp_req.flit.hdr_par == req_hdr_parity(hn_xp_req.flit), "REQ egress parity");
+        check(is_mem(hn_xp_req.flit.tgt_id), "memory request to a memory port");
+        mem_req(hn_xp_req.flit);
+        ret_req++;
+      end
+      if (hn_xp_rsp.valid) begin
+        int c;
+        c = cluster_of(hn_xp_rsp.flit.tgt_id);
+        check(hn_xp_rsp.flit.hdr_par == rsp_hdr_parity(hn_xp_rsp.flit), "RSP egress parity");
+        check(c >= 0, "response to a cluster");
+        if (c >= 0) cluster_rsp(c, hn_xp_rsp.flit);
+        ret_rsp++;
+      end
+      if (hn_xp_snp.valid) begin
+        int c;
+        c = cluster_of(hn_xp_snp.flit.tgt_id);
+        check(hn_xp_snp.flit.hdr_par == snp_hdr_parity(hn_xp_snp.flit), "SNP egress parity");
+        check(c >= 0, "snoop to a cluster");
+        if (c >= 0) cluster_snoop(c, hn_xp_snp.flit);
+        ret_snp++;
+      end
+      if (hn_xp_dat.valid) begin
+        int c;
+        c = cluster_of(hn_xp_dat.flit.tgt_id);
+        check(hn_xp_dat.flit.hdr_par == dat_hdr_parity(hn_xp_dat.flit), "DAT egress parity");
+        check(hn_xp_dat.flit.data_par == data_byte_parity(hn_xp_dat.flit.data),
+              "DAT egress data parity");
+        if (c >= 0) cluster_dat(c, hn_xp_dat.flit);
+        else if (is_mem(hn_xp_dat.flit.tgt_id)) mem_dat(hn_xp_dat.flit);
+        else check(0, "data to an unknown node");
+        ret_dat++;
+      end
+
+      // delayed memory responses
+      for (int i = delayed.size() - 1; i >= 0; i--) begin
+        if (delayed[i].due <= cycle) begin
+          if (delayed[i].is_dat) q_dat.push_back(delayed[i].dat);
+          else q_rsp.push_back(delayed[i].rsp);
+          delayed.delete(i);
+        end
+      end
+
+      // resend retried requests with a protocol credit
+      for (int c = 0; c < Clusters; c++) begin
+        for (int l = 0; l < Lines; l++) begin
+          if (retried[c][l] && pcredits[c] > 0) begin
+            pcredits[c]--;
+            retried[c][l] = 1'b0;
+            send_req(c, l, pend_op[c][l], 1'b0);
+          end
+        end
+      end
+
+      // into the slice, one flit per channel per cycle
+      if (q_req.size() > 0 && crd_req > 0) begin
+        crd_req--;
+        xp_hn_req <= '{valid: 1'b1, flit: q_req.pop_front()};
+      end
+      if (q_rsp.size() > 0 && crd_rsp > 0) begin
+        crd_rsp--;
+        xp_hn_rsp <= '{valid: 1'b1, flit: q_rsp.pop_front()};
+      end
+      if (q_dat.size() > 0 && crd_dat > 0) begin
+        crd_dat--;
+        xp_hn_dat <= '{valid: 1'b1, flit: q_dat.pop_front()};
+      end
+    end
+  end
+
+  // at most one unique holder, and none beside a unique one
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < Lines; l++) begin
+        int uniq, valid_copies, dirty;
+        uniq = 0;
+        valid_copies = 0;
+        dirty = 0;
+        for (int c = 0; c < Clusters; c++) begin
+          if (cstate[c][l] inside {UC, UD}) uniq++;
+          if (cstate[c][l] != I) valid_copies++;
+          if (cstate[c][l] inside {UD, SD}) dirty++;
+        end
+        if (uniq > 1 || (uniq == 1 && valid_copies > 1) || dirty > 1) begin
+          failed++;
+          $error("cycle %0d: line %0d has %0d unique, %0d valid, %0d dirty copies", cycle, l, uniq,
+                 valid_copies, dirty);
+        end
+      end
+    end
+  end
+
+  // HELPERS
+  task automatic wait_idle(int c, int l, int limit = 3000);
+    int n = 0;
+    while (pend[c][l] && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    check(!pend[c][l], $sformatf("cluster %0d line %0d request completes", c, l));
+  endtask
+
+  task automatic wait_quiet(int limit = 20000);
+    int n = 0;
+    bit busy = 1'b1;
+    while (busy && n < limit) begin
+      @(posedge clk);
+      n++;
+      busy = q_req.size() != 0 || q_rsp.size() != 0 || q_dat.size() != 0 || delayed.size() != 0 ||
+             dut.u_tracker.valid_q != '0;
+      for (int c = 0; c < Clusters; c++)
+      for (int l = 0; l < Lines; l++) if (pend[c][l]) busy = 1'b1;
+    end
+    repeat (20) @(posedge clk);
+    check(!busy, "slice drains");
+  endtask
+
+  task automatic run(int c, int l, req_op_e op);
+    issue(c, l, op);
+    wait_idle(c, l);
+  endtask
+
+  // The home holds the last value of every line that no cluster holds dirty,
+  // in its cache or in memory, so a ReadNoSnp returns it.
+  task automatic check_memory();
+    for (int l = 0; l < Lines; l++) begin
+      bit dirty;
+      int c;
+      dirty = 1'b0;
+      for (int k = 0; k < Clusters; k++) if (cstate[k][l] inside {UD, SD}) dirty = 1'b1;
+      c = 0;
+      while (c < Clusters - 1 && cstate[c][l] != I) c++;
+      if (!dirty && cstate[c][l] == I) begin
+        run(c, l, REQ_READ_NO_SNP);
+        check(rx_value[c][l] == golden[l], $sformatf(
+              "line %0d: home holds %h, expected %h", l, rx_value[c][l], golden[l]));
+      end
+    end
+  endtask
+
+  // TESTS
+  task automatic test_read_paths();
+    int s0;
+    // an idle line is read unique and clean from memory
+    run(0, 0, REQ_READ_SHARED);
+    check(cstate[0][0] == UC, "ReadShared of an idle line grants UC");
+    // the sole owner forwards to the next reader and both end shared
+    s0 = snp_fwd_count;
+    run(1, 0, REQ_READ_SHARED);
+    check(snp_fwd_count == s0 + 1, "second ReadShared is forwarded by the owner");
+    check(cstate[1][0] == SC && cstate[0][0] == SC, "owner and reader end SC");
+    wait_quiet();
+    // ReadUnique invalidates both sharers before the unique grant
+    run(2, 0, REQ_READ_UNIQUE);
+    check(cstate[2][0] == UC && cstate[0][0] == I && cstate[1][0] == I,
+          "ReadUnique leaves one UC copy");
+    // a dirty owner forwards SC and keeps SD
+    store(2, 0);
+    run(3, 0, REQ_READ_SHARED);
+    check(cstate[3][0] == SC && cstate[2][0] == SD, "dirty owner ends SD, reader SC");
+    wait_quiet();
+    // ReadUnique with an SD owner and a sharer: the sharer first, then the forward
+    run(0, 0, REQ_READ_UNIQUE);
+    check(cstate[0][0] == UD && cstate[2][0] == I && cstate[3][0] == I,
+          "ReadUnique takes the dirty line as UD");
+    wait_quiet();
+  endtask
+
+  task automatic test_write_paths();
+    // WriteBackFull lands in memory
+    run(0, 0, REQ_WRITE_BACK_FULL);
+    wait_quiet();
+    // ReadNoSnp reads memory
+    run(1, 0, REQ_READ_NO_SNP);
+    check(rx_value[1][0] == golden[0], "ReadNoSnp returns the written-back value");
+    // WriteNoSnpFull, then ReadNoSnp
+    golden[1] = 64'hfeed_0000_0000_0001;
+    pend_wr_value[1][1] = golden[1];
+    run(1, 1, REQ_WRITE_NO_SNP_FULL);
+    wait_quiet();
+    check(mem_read(line_addr[1]) == golden[1], "WriteNoSnpFull data reaches memory");
+    run(2, 1, REQ_READ_NO_SNP);
+    check(rx_value[2][1] == golden[1], "ReadNoSnp after WriteNoSnpFull");
+    wait_quiet();
+  endtask
+
+  task automatic test_evict();
+    int s1;
+    run(3, 2, REQ_READ_SHARED);
+    check(cstate[3][2] == UC, "ReadShared grants UC");
+    run(3, 2, REQ_EVICT);
+    wait_quiet();
+    s1 = snoops_seen[3];
+    run(1, 2, REQ_READ_UNIQUE);
+    check(snoops_seen[3] == s1, "no snoop to a cluster that evicted");
+    check(cstate[1][2] == UC, "ReadUnique after Evict grants UC from memory");
+    wait_quiet();
+  endtask
+
+  // A snoop meets the owner's writeback: the snoop takes the dirty data and
+  // the CopyBack that follows is dropped.
+  task automatic test_writeback_race();
+    run(0, 3, REQ_READ_UNIQUE);
+    store(0, 3);
+    issue(1, 3, REQ_READ_SHARED);
+    repeat (2) @(posedge clk);
+    issue(0, 3, REQ_WRITE_BACK_FULL);
+    wait_idle(1, 3);
+    wait_idle(0, 3);
+    wait_quiet();
+    check(rx_value[1][3] == golden[3], "reader gets the dirty value");
+    check_memory();
+  endtask
+
+  // random traffic on a few lines from every cluster
+  task automatic test_random(int ops, int nlines);
+    for (int n = 0; n < ops; n++) begin
+      int c = $urandom_range(0, Clusters - 1);
+      int l = 4 + $urandom_range(0, nlines - 1);
+      int k = $urandom_range(0, 9);
+      if (pend[c][l]) begin
+        @(posedge clk);
+        continue;
+      end
+      case (cstate[c][l])
+        I: issue(c, l, k < 6 ? REQ_READ_SHARED : REQ_READ_UNIQUE);
+        SC: issue(c, l, k < 5 ? REQ_EVICT : k < 8 ? REQ_READ_UNIQUE : REQ_CLEAN_UNIQUE);
+        UC:
+        if (k < 5) store(c, l);
+        else if (k < 8) issue(c, l, REQ_EVICT);
+        else issue(c, l, REQ_WRITE_EVICT_FULL);
+        UD:
+        if (k < 5) store(c, l);
+        else issue(c, l, REQ_WRITE_BACK_FULL);
+        SD: issue(c, l, k < 5 ? REQ_WRITE_BACK_FULL : REQ_CLEAN_UNIQUE);
+      endcase
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end
+    wait_quiet(40000);
+    check_memory();
+  endtask
+
+  // requests to lines of one filter set, more than its ways
+  task automatic test_filter_eviction();
+    for (int l = 8; l < Lines; l++) begin
+      run(l % Clusters, l, REQ_READ_UNIQUE);
+      store(l % Clusters, l);
+    end
+    wait_quiet();
+    check_memory();
+    for (int l = 8; l < Lines; l++) begin
+      run((l + 1) % Clusters, l, REQ_READ_SHARED);
+    end
+    wait_quiet();
+    check_memory();
+  endtask
+
+  // hit latency, counted from the slice's REQ ingress register to the first
+  // DAT flit on its egress port
+  longint req_seen_cycle;
+  longint dat_seen_cycle;
+  bit     watch_latency = 1'b0;
+
+  always @(posedge clk) begin
+    if (watch_latency && xp_hn_req.valid && xp_hn_req.flit.src_id == ClusterIds[0])
+      req_seen_cycle <= cycle;
+    if (watch_latency && hn_xp_dat.valid && hn_xp_dat.flit.tgt_id == ClusterIds[0] && dat_seen_cycle == 0)
+      dat_seen_cycle <= cycle;
+  end
+
+  task automatic test_hit_latency();
+    int reads;
+    int worst = 0;
+    for (int trial = 0; trial < 4; trial++) begin
+      int l = 4 + trial;
+      if (cstate[1][l] == I) run(1, l, REQ_READ_SHARED);
+      if (cstate[1][l] inside {SC, UC}) run(1, l, REQ_EVICT);
+      for (int c = 0; c < Clusters; c++) begin
+        if (cstate[c][l] inside {UD, SD}) run(c, l, REQ_WRITE_BACK_FULL);
+        else if (cstate[c][l] != I && c != 0) run(c, l, REQ_EVICT);
+      end
+      wait_quiet();
+      if (cstate[0][l] != I) continue;
+      reads = mem_reads;
+      dat_seen_cycle = 0;
+      watch_latency = 1'b1;
+      run(0, l, REQ_READ_SHARED);
+      watch_latency = 1'b0;
+      check(mem_reads == reads, $sformatf(
+            "line %0d: ReadShared after a fill and an Evict hits the cache", l));
+      // the ingress register holds the flit one cycle after the port
+      worst = (dat_seen_cycle - req_seen_cycle - 1 > worst) ? int'(dat_seen_cycle - req_seen_cycle - 1) : worst;
+      wait_quiet();
+    end
+    $display("ReadShared hit: %0d cycles from the REQ ingress register to the first DAT flit",
+             worst);
+    check(worst > 0 && worst <= 11, $sformatf("hit latency %0d cycles within 11", worst));
+  endtask
+
+  // WATCHDOG
+  initial begin
+    repeat (400000) @(posedge clk);
+    failed++;
+    $error("watchdog: test did not finish");
+    $display("%0d passed, %0d failed", passed, failed);
+    $fatal(1);
+  end
+
+  initial begin
+    string name;
+    xp_hn_cfg = '0;
+    for (int l = 0; l < Lines; l++) begin
+      // lines 8 and up share one filter set
+      line_addr[l] = (l < 8) ? line_addr_t'(42'h1000 + l * 5) : line_addr_t'(42'h20000 + (l - 8) * SfSetsP);
+      golden[l] = init_value(line_addr[l]);
+      for (int c = 0; c < Clusters; c++) begin
+        cstate[c][l] = I;
+        pend[c][l] = 1'b0;
+        retried[c][l] = 1'b0;
+      end
+    end
+    for (int c = 0; c < Clusters; c++) pcredits[c] = 0;
+    if (!$value$plusargs("test=%s", name)) name = "all";
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    wait (hn_ready);
+    check(1, "hn_ready rises");
+    repeat (3) @(negedge clk);
+    noc_ready = 1'b1;
+    repeat (10) @(posedge clk);
+
+    if (name == "all" || name == "read") test_read_paths();
+    if (name == "all" || name == "write") test_write_paths();
+    if (name == "all" || name == "evict") test_evict();
+    if (name == "all" || name == "race") test_writeback_race();
+    if (name == "all" || name == "random") test_random(RandomOps, 4);
+    if (name == "all" || name == "sfevict") test_filter_eviction();
+    if (name == "retry") test_random(RandomOps, 4);
+    if (name == "all" || name == "latency") test_hit_latency();
+
+    $display(
+        "snoops %0d %0d %0d %0d, forwards %0d, memory reads %0d writes %0d, retries %0d, grants %0d",
+        snoops_seen[0], snoops_seen[1], snoops_seen[2], snoops_seen[3], snp_fwd_count, mem_reads,
+        mem_writes, retry_acks, pcrd_grants);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

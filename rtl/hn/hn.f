@@ -1,0 +1,21 @@
+rtl/hn/lse_hn_pkg.sv
+rtl/hn/lse_hn_arr_sweep.sv
+rtl/hn/lse_hn_arr_banks.sv
+rtl/hn/lse_hn_arr_merge.sv
+rtl/hn/lse_hn_inject.sv
+rtl/hn/lse_hn_sc_tags.sv
+rtl/hn/lse_hn_sc_data.sv
+rtl/hn/lse_hn_sf_array.sv
+rtl/hn/lse_hn_plru.sv
+rtl/hn/lse_hn_sam.sv
+rtl/hn/lse_hn_retry.sv
+rtl/hn/lse_hn_cam.sv
+rtl/hn/lse_hn_tracker.sv
+rtl/hn/lse_hn_decide.sv
+rtl/hn/lse_hn_pipe.sv
+rtl/hn/lse_hn_snoop.sv
+rtl/hn/lse_hn_data.sv
+rtl/hn/lse_hn_mem.sv
+rtl/hn/lse_hn_vb.sv
+rtl/hn/lse_hn_regs.sv
+rtl/hn/lse_hn_slice.sv

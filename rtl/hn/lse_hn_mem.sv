@@ -1,0 +1,246 @@
+// Memory requests: ReadNoSnp fills and WriteNoSnpFull within per-port limits.
+module lse_hn_mem
+  import lse_pkg::*;
+  import lse_hn_pkg::*;
+#(
+    parameter node_id_t NodeId = '0,
+    parameter int unsigned Entries = 64,
+    parameter int unsigned MemPorts = 6,
+    parameter logic [MaxMemPorts-1:0][NodeIdWidth-1:0] MemIds = '0,
+    localparam int unsigned Slots = Entries + VbEntries,
+    localparam int unsigned LimitWidth = 7
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [MaxMemPorts-1:0][LimitWidth-1:0] cfg_read_limit,
+    input logic [MaxMemPorts-1:0][LimitWidth-1:0] cfg_write_limit,
+    input cfg_req_t sam_cfg_req,
+    output cfg_rsp_t sam_cfg_rsp,
+
+    input action_t                    act,
+    input entry_req_t [  Entries-1:0] entry_req,
+    input line_addr_t [VbEntries-1:0] vb_line,
+    input logic                       vb_write_valid,
+    input vb_t                        vb_write_idx,
+    input logic       [  Entries-1:0] fill_done,
+
+    // CompDBIDResp from a memory port
+    input logic     comp_valid,
+    input slot_t    comp_slot,
+    input node_id_t comp_src,
+    input dbid_t    comp_dbid,
+
+    output logic     ncb_start,
+    output slot_t    ncb_slot,
+    output node_id_t ncb_tgt,
+    output dbid_t    ncb_dbid,
+
+    output logic [Slots-1:0] busy,
+    output logic [MaxMemPorts-1:0][LimitWidth-1:0] reads_out,
+    output logic [MaxMemPorts-1:0][LimitWidth-1:0] writes_out,
+
+    // REQ egress
+    output logic      req_valid,
+    output req_flit_t req_flit,
+    input  logic      req_ready
+);
+
+  localparam int unsigned PortWidth = 3;
+
+  // JOBS
+  logic [Entries-1:0] rd_todo_q;
+  logic [Entries-1:0] rd_wait_q;
+  logic [Slots-1:0] wr_todo_q;
+  logic [Slots-1:0] wr_wait_q;
+  logic [Slots-1:0] picked_q;
+  logic [Slots-1:0][PortWidth-1:0] port_q;
+
+  // one arbiter over reads then writes
+  localparam int unsigned Jobs = Entries + Slots;
+  logic  [Jobs-1:0] job_req;
+  logic  [Jobs-1:0] job_grant;
+  logic             pick_valid;
+  logic             pick_write;
+  slot_t            pick_slot;
+
+  always_comb begin
+    job_req = {wr_todo_q & ~picked_q, rd_todo_q & ~picked_q[Entries-1:0]};
+  end
+
+  lse_arb_rr #(
+      .Requesters(Jobs)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (job_req),
+      .grant  (job_grant),
+      .advance(pick_valid)
+  );
+
+  always_comb begin
+    pick_valid = job_req != '0;
+    pick_write = 1'b0;
+    pick_slot  = '0;
+    for (int j = 0; j < Jobs; j++) begin
+      if (job_grant[j]) begin
+        pick_write = j >= Entries;
+        pick_slot  = (j >= Entries) ? slot_t'(j - Entries) : slot_t'(j);
+      end
+    end
+  end
+
+  // ADDRESS MAP, two stages
+  typedef struct packed {
+    logic       valid;
+    logic       write;
+    slot_t      slot;
+    line_addr_t line;
+    qos_t       qos;
+  } job_t;
+
+  job_t                     job0;
+  job_t     [          1:0] job_q;
+  logic                     sam_valid;
+  node_id_t                 sam_target;
+  logic     [PortWidth-1:0] sam_port;
+  logic                     sam_port_valid;
+
+  always_comb begin
+    job0       = '0;
+    job0.valid = pick_valid;
+    job0.write = pick_write;
+    job0.slot  = pick_slot;
+    if (pick_slot < slot_t'(Entries)) begin
+      job0.line = entry_req[entry_t'(pick_slot)].line;
+      job0.qos  = entry_req[entry_t'(pick_slot)].qos;
+    end else begin
+      job0.line = vb_line[vb_t'(pick_slot-slot_t'(Entries))];
+    end
+  end
+
+  lse_hn_sam #(
+      .MemPorts(MemPorts),
+      .MemIds  (MemIds)
+  ) u_sam (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hn_sam_cfg       (sam_cfg_req),
+      .sam_hn_cfg       (sam_cfg_rsp),
+      .hn_sam_valid     (job0.valid),
+      .hn_sam_addr      ({job0.line, LineOffsetWidth'(0)}),
+      .hn_sam_advance   (1'b1),
+      .sam_hn_valid     (sam_valid),
+      .sam_hn_target    (sam_target),
+      .sam_hn_port      (sam_port),
+      .sam_hn_port_valid(sam_port_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_q <= '0;
+    else job_q <= {job_q[0], job0};
+  end
+
+  // LIMITS AND ISSUE
+  // A job over its port's limit goes back to its todo bit and is picked again.
+  logic [MaxMemPorts-1:0][LimitWidth-1:0] rd_count_q;
+  logic [MaxMemPorts-1:0][LimitWidth-1:0] wr_count_q;
+  logic                                   fits;
+  logic                                   issue;
+  logic [  PortWidth-1:0]                 issue_port;
+
+  assign issue_port = sam_port_valid ? sam_port : '0;
+  assign fits = job_q[1].write ? (wr_count_q[issue_port] < cfg_write_limit[issue_port]) :
+                                 (rd_count_q[issue_port] < cfg_read_limit[issue_port]);
+  assign issue = job_q[1].valid && sam_valid && fits && (!req_valid || req_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+      req_flit  <= '0;
+    end else if (!req_valid || req_ready) begin
+      req_valid <= issue;
+      if (issue) begin
+        req_flit                    <= '0;
+        req_flit.qos                <= job_q[1].qos;
+        req_flit.tgt_id             <= sam_target;
+        req_flit.src_id             <= NodeId;
+        req_flit.txn_id             <= txn_id_t'(job_q[1].slot);
+        req_flit.opcode             <= job_q[1].write ? REQ_WRITE_NO_SNP_FULL : REQ_READ_NO_SNP;
+        req_flit.addr               <= {job_q[1].line, LineOffsetWidth'(0)};
+        req_flit.size               <= 3'd6;
+        req_flit.mem_attr.cacheable <= 1'b1;
+      end
+    end
+  end
+
+  // STATE
+  entry_t fill_entry;
+  logic   fill_any;
+
+  always_comb begin
+    fill_any   = 1'b0;
+    fill_entry = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (fill_done[e]) begin
+        fill_any   = 1'b1;
+        fill_entry = entry_t'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_todo_q  <= '0;
+      rd_wait_q  <= '0;
+      wr_todo_q  <= '0;
+      wr_wait_q  <= '0;
+      picked_q   <= '0;
+      port_q     <= '0;
+      rd_count_q <= '0;
+      wr_count_q <= '0;
+    end else begin
+      if (pick_valid) picked_q[pick_slot] <= 1'b1;
+      if (job_q[1].valid) begin
+        picked_q[job_q[1].slot] <= 1'b0;
+        if (issue) begin
+          port_q[job_q[1].slot] <= issue_port;
+          if (job_q[1].write) begin
+            wr_todo_q[job_q[1].slot] <= 1'b0;
+            wr_wait_q[job_q[1].slot] <= 1'b1;
+          end else begin
+            rd_todo_q[entry_t'(job_q[1].slot)] <= 1'b0;
+            rd_wait_q[entry_t'(job_q[1].slot)] <= 1'b1;
+          end
+        end
+      end
+      for (int p = 0; p < MaxMemPorts; p++) begin
+        rd_count_q[p] <= rd_count_q[p]
+            + LimitWidth'(issue && !job_q[1].write && issue_port == PortWidth'(p))
+            - LimitWidth'(fill_any && port_q[slot_t'(fill_entry)] == PortWidth'(p));
+        wr_count_q[p] <= wr_count_q[p]
+            + LimitWidth'(issue && job_q[1].write && issue_port == PortWidth'(p))
+            - LimitWidth'(comp_valid && wr_wait_q[comp_slot] && port_q[comp_slot] == PortWidth'(p));
+      end
+      if (fill_any) rd_wait_q[fill_entry] <= 1'b0;
+      if (comp_valid) wr_wait_q[comp_slot] <= 1'b0;
+      if (act.valid && act.fill) rd_todo_q[act.entry] <= 1'b1;
+      if (act.valid && act.memwr) wr_todo_q[slot_t'(act.entry)] <= 1'b1;
+      if (vb_write_valid) wr_todo_q[slot_t'(Entries)+slot_t'(vb_write_idx)] <= 1'b1;
+    end
+  end
+
+  assign ncb_start = comp_valid && wr_wait_q[comp_slot];
+  assign ncb_slot  = comp_slot;
+  assign ncb_tgt   = comp_src;
+  assign ncb_dbid  = comp_dbid;
+
+  always_comb begin
+    busy = wr_todo_q | wr_wait_q;
+    for (int e = 0; e < Entries; e++) if (rd_todo_q[e] || rd_wait_q[e]) busy[e] = 1'b1;
+  end
+
+  assign reads_out  = rd_count_q;
+  assign writes_out = wr_count_q;
+
+endmodule

@@ -1,0 +1,241 @@
+// Tracker admission by QoS class, RetryAck and PCrdGrant queues.
+module lse_hn_retry
+  import lse_pkg::*;
+  import lse_hn_pkg::*;
+#(
+    parameter node_id_t NodeId = '0,
+    parameter int unsigned Entries = 64,
+    parameter int unsigned Requesters = 32,
+    localparam int unsigned CountWidth = EntryWidth + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // class minimums from the registers
+    input logic [QosClasses-1:0][CountWidth-1:0] cfg_class_min,
+
+    // free request entries, from the tracker
+    input logic [CountWidth-1:0] trk_free_count,
+
+    // request under decision
+    input  logic      req_valid,
+    input  req_flit_t req_flit,
+    output logic      req_admit,
+    output logic      req_stall,      // no room for a RetryAck this cycle
+    output logic      req_bad_credit,
+
+    // an entry of the class retired
+    input logic   retire_valid,
+    input class_t retire_class,
+
+    // RetryAck and PCrdGrant towards RSP egress
+    output logic      rsp_valid,
+    output rsp_flit_t rsp_flit,
+    input  logic      rsp_ready,
+
+    // counters for the checker and the registers
+    output logic [QosClasses-1:0][CountWidth-1:0] used_q,
+    output logic [QosClasses-1:0][CountWidth-1:0] granted_q,
+    output logic [QosClasses-1:0]                 waiters
+);
+
+  localparam int unsigned IdWidth = NodeIdWidth - 1;
+  localparam int unsigned Ids = 1 << IdWidth;
+  localparam int unsigned OwedWidth = 7;
+  localparam int unsigned QueueDepth = Requesters;
+
+  // REQUEST DECODE
+  class_t req_class;
+  logic   req_is_pcrd_return;
+  logic   req_needs_entry;
+
+  assign req_class          = class_t'(req_flit.qos[QosWidth-1-:ClassWidth]);
+  assign req_is_pcrd_return = req_flit.opcode == REQ_PCRD_RETURN;
+  assign req_needs_entry    = req_valid && !req_is_pcrd_return;
+
+  // SHORTFALL PER CLASS
+  logic [QosClasses-1:0][CountWidth-1:0] shortfall;
+  logic [CountWidth+1:0]                 granted_total;
+  logic [CountWidth+1:0]                 avail;
+  logic [QosClasses-1:0][CountWidth+1:0] others_short;
+  logic [QosClasses-1:0]                 class_fits;
+
+  always_comb begin
+    granted_total = '0;
+    for (int c = 0; c < QosClasses; c++) begin
+      shortfall[c] = (used_q[c] + granted_q[c] < cfg_class_min[c]) ?
+          CountWidth'(cfg_class_min[c] - used_q[c] - granted_q[c]) : '0;
+      granted_total += (CountWidth + 2)'(granted_q[c]);
+    end
+    avail = ((CountWidth + 2)'(trk_free_count) > granted_total) ?
+        (CountWidth + 2)'(trk_free_count) - granted_total : '0;
+    for (int c = 0; c < QosClasses; c++) begin
+      others_short[c] = '0;
+      for (int o = 0; o < QosClasses; o++)
+      if (o != c) others_short[c] += (CountWidth + 2)'(shortfall[o]);
+      class_fits[c] = avail > others_short[c];
+    end
+  end
+
+  // OWED GRANTS
+  logic [CountWidth+1:0] owed_total_q;
+  logic                  owed_push;
+
+  // ADMISSION
+  // A fresh request is admitted only when the free entries cover every grant
+  // still owed to retried requesters, so it never takes an entry one of them
+  // is waiting for. Admitting only while nobody waits let RetryAcks crowd out
+  // the grants and kept the tracker nearly empty under load.
+  logic   fresh_admit;
+  logic   credit_admit;
+  logic   req_retry;
+  logic   grant_fire;
+  logic   grant_found;
+  class_t grant_class;
+
+  assign fresh_admit = req_flit.allow_retry &&
+      (32'(avail) > 32'(others_short[req_class]) + 32'(owed_total_q));
+  assign credit_admit = !req_flit.allow_retry && (granted_q[req_class] != '0);
+  assign req_bad_credit = req_needs_entry && !req_flit.allow_retry && (granted_q[req_class] == '0);
+  assign req_admit      = req_needs_entry && (fresh_admit || credit_admit || (req_bad_credit && class_fits[req_class]));
+  assign req_retry = req_needs_entry && !req_admit && !grant_found;
+  // A waiting grant goes before a new RetryAck, so the REQ head waits a cycle.
+  assign req_stall = req_needs_entry && !req_admit && (grant_found || !rsp_ready);
+
+  // GRANT QUEUES
+  logic [QosClasses-1:0]                                          queue_push;
+  logic [QosClasses-1:0][             IdWidth-1:0]                queue_push_id;
+  logic [QosClasses-1:0]                                          queue_pop;
+  logic [QosClasses-1:0]                                          queue_valid;
+  logic [QosClasses-1:0][             IdWidth-1:0]                queue_head;
+  logic [QosClasses-1:0][$clog2(QueueDepth+1)-1:0]                queue_count;
+  logic [QosClasses-1:0][                 Ids-1:0][OwedWidth-1:0] owed_q;
+
+  for (genvar c = 0; c < QosClasses; c++) begin : g_queue
+    logic queue_ready;
+    lse_fifo #(
+        .Width(IdWidth),
+        .Depth(QueueDepth)
+    ) u_queue (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .wr_valid(queue_push[c]),
+        .wr_data (queue_push_id[c]),
+        .wr_ready(queue_ready),
+        .rd_valid(queue_valid[c]),
+        .rd_data (queue_head[c]),
+        .rd_ready(queue_pop[c]),
+        .count   (queue_count[c])
+    );
+  end
+
+  assign waiters = queue_valid;
+
+  // GRANT CHOICE
+  // A class below its minimum goes first, then the highest class that fits.
+
+  always_comb begin
+    grant_found = 1'b0;
+    grant_class = '0;
+    for (int c = 0; c < QosClasses; c++) begin
+      if (queue_valid[c] && class_fits[c]) begin
+        grant_found = 1'b1;
+        grant_class = class_t'(c);
+      end
+    end
+    for (int c = 0; c < QosClasses; c++) begin
+      if (queue_valid[c] && class_fits[c] && shortfall[c] != '0) begin
+        grant_class = class_t'(c);
+      end
+    end
+  end
+
+  assign grant_fire = grant_found && rsp_ready;
+
+  // QUEUE UPDATES
+  logic [IdWidth-1:0] retry_id;
+  logic [IdWidth-1:0] grant_id;
+
+  assign retry_id = req_flit.src_id[NodeIdWidth-1:1];
+  assign grant_id = queue_head[grant_class];
+
+  always_comb begin
+    queue_push    = '0;
+    queue_push_id = '0;
+    queue_pop     = '0;
+    if (owed_push && owed_q[req_class][retry_id] == '0) begin
+      queue_push[req_class]    = 1'b1;
+      queue_push_id[req_class] = retry_id;
+    end
+    if (grant_fire) begin
+      queue_pop[grant_class] = 1'b1;
+      // the requester goes back to the tail while it is owed more
+      if (owed_q[grant_class][grant_id] > OwedWidth'(1)) begin
+        queue_push[grant_class]    = 1'b1;
+        queue_push_id[grant_class] = grant_id;
+      end
+    end
+  end
+
+  assign owed_push = req_retry && rsp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q       <= '0;
+      owed_total_q <= '0;
+    end else begin
+      if (owed_push) owed_q[req_class][retry_id] <= owed_q[req_class][retry_id] + 1'b1;
+      if (grant_fire) owed_q[grant_class][grant_id] <= owed_q[grant_class][grant_id] - 1'b1;
+      owed_total_q <= owed_total_q + (CountWidth + 2)'(owed_push) - (CountWidth + 2)'(grant_fire);
+    end
+  end
+
+  // CLASS COUNTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q    <= '0;
+      granted_q <= '0;
+    end else begin
+      for (int c = 0; c < QosClasses; c++) begin
+        logic [CountWidth-1:0] used_next;
+        logic [CountWidth-1:0] granted_next;
+        used_next    = used_q[c];
+        granted_next = granted_q[c];
+        if (req_admit && req_class == class_t'(c)) used_next = used_next + 1'b1;
+        if (retire_valid && retire_class == class_t'(c)) used_next = used_next - 1'b1;
+        if (req_valid && req_class == class_t'(c) && granted_q[c] != '0 &&
+            (req_is_pcrd_return || (req_admit && !req_flit.allow_retry)))
+          granted_next = granted_next - 1'b1;
+        if (grant_fire && grant_class == class_t'(c)) granted_next = granted_next + 1'b1;
+        used_q[c]    <= used_next;
+        granted_q[c] <= granted_next;
+      end
+    end
+  end
+
+  // RESPONSE
+  always_comb begin
+    rsp_flit        = '0;
+    rsp_flit.src_id = NodeId;
+    rsp_valid       = 1'b0;
+    if (req_retry) begin
+      rsp_valid          = 1'b1;
+      rsp_flit.qos       = req_flit.qos;
+      rsp_flit.tgt_id    = req_flit.src_id;
+      rsp_flit.txn_id    = req_flit.txn_id;
+      rsp_flit.opcode    = RSP_RETRY_ACK;
+      rsp_flit.pcrd_type = pcrd_type_t'(req_class);
+    end else if (grant_found) begin
+      rsp_valid          = 1'b1;
+      rsp_flit.qos       = {grant_class, 2'b00};
+      rsp_flit.tgt_id    = {grant_id, 1'b0};
+      rsp_flit.opcode    = RSP_PCRD_GRANT;
+      rsp_flit.pcrd_type = pcrd_type_t'(grant_class);
+    end
+    rsp_flit.hdr_par = rsp_hdr_parity(rsp_flit);
+  end
+
+  logic unused_count;
+  assign unused_count = ^queue_count;
+
+endmodule

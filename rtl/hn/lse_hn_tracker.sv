@@ -1,0 +1,540 @@
+// Request tracker: admission, entry state, wait chains and retirement.
+module lse_hn_tracker
+  import lse_pkg::*;
+  import lse_hn_pkg::*;
+#(
+    parameter node_id_t NodeId = '0,
+    parameter int unsigned Entries = 64,
+    parameter int unsigned Clusters = 16,
+    parameter logic [15:0][6:0] ClusterIds = '0,
+    parameter int unsigned Requesters = 32,
+    localparam int unsigned CountWidth = EntryWidth + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [QosClasses-1:0][CountWidth-1:0] cfg_class_min,
+
+    // REQ ingress
+    input  logic      req_valid,
+    input  req_flit_t req_flit,
+    output logic      req_pop,
+    output logic      req_bad_credit,
+
+    // passes
+    output logic       [Entries-1:0] pass_req,
+    output pass_kind_e [Entries-1:0] pass_kind,
+    output entry_req_t [Entries-1:0] entry_req,
+    output wayvec_t    [Entries-1:0] entry_sf_excl,
+    output logic       [Entries-1:0] entry_vic_claimed,
+    output logic       [Entries-1:0] entry_flag,
+    output way_t       [Entries-1:0] entry_vic_way,
+    output logic       [Entries-1:0] vpass_req,
+    input  logic                     issue_valid,
+    input  entry_t                   issue_entry,
+    input  logic                     issue_victim,
+    input  logic       [Entries-1:0] fill_done,
+    input  action_t                  act,
+
+    // victim check result, L+7
+    input logic       vres_valid,
+    input entry_t     vres_entry,
+    input logic       vres_busy,
+    input way_t       vres_way,
+    input line_addr_t vres_line,
+    input logic       vres_none,
+
+    // victims seen by allocation
+    input  logic       [1:0] pend_valid,
+    input  line_addr_t [1:0] pend_line,
+    input  entry_t     [1:0] pend_entry,
+    output logic             vchk_busy,
+    input  line_addr_t       vchk_line,
+
+    // unit events and busy flags
+    input logic   [Entries-1:0] snp_done,
+    input logic   [Entries-1:0] vsnp_done,
+    input logic   [Entries-1:0] vsnp_dirty,
+    input logic   [Entries-1:0] wrdata_done,
+    input logic                 ack_valid,
+    input entry_t               ack_entry,
+    input logic   [Entries-1:0] unit_busy,
+
+    // victim buffer
+    input  logic       [VbEntries-1:0] vb_valid,
+    input  line_addr_t [VbEntries-1:0] vb_line,
+    input  logic       [VbEntries-1:0] vb_free,
+    input  vb_t                        vb_alloc_idx,
+    output logic                       vb_write_valid,
+    output vb_t                        vb_write_idx,
+    output logic                       vb_cancel_valid,
+    output vb_t                        vb_cancel_idx,
+    output vb_t        [  Entries-1:0] entry_vb,
+    output logic                       vrelease_valid,
+    output entry_t                     vrelease_entry,
+    output line_addr_t [  Entries-1:0] victim_line,
+
+    // entry responses towards RSP egress
+    output logic      rsp_valid,
+    output rsp_flit_t rsp_flit,
+    input  logic      rsp_ready,
+
+    // RetryAck and PCrdGrant
+    output logic      retry_rsp_valid,
+    output rsp_flit_t retry_rsp_flit,
+    input  logic      retry_rsp_ready,
+
+    // state for the checker
+    output logic [Entries-1:0] entry_valid,
+    output logic [QosClasses-1:0][CountWidth-1:0] class_used,
+    output logic [QosClasses-1:0][CountWidth-1:0] class_granted,
+    output logic [CountWidth-1:0] free_count
+);
+
+  localparam entry_t MaintEntry = entry_t'(Entries - 1);
+
+  // ENTRY STATE
+  logic       [   Entries-1:0] valid_q;
+  class_t     [   Entries-1:0] class_q;
+  entry_req_t [   Entries-1:0] req_q;
+  logic       [   Entries-1:0] sleep_q;
+  logic       [   Entries-1:0] blocked_q;
+  logic       [   Entries-1:0] block_vb_q;
+  entry_t     [   Entries-1:0] block_idx_q;
+  logic       [   Entries-1:0] pass_req_q;
+  pass_kind_e [   Entries-1:0] pass_kind_q;
+  logic       [   Entries-1:0] in_pass_q;
+  logic       [   Entries-1:0] ack_wait_q;
+  logic       [   Entries-1:0] wrdata_wait_q;
+  logic       [   Entries-1:0] complete_q;
+  wayvec_t    [   Entries-1:0] sf_excl_q;
+  logic       [   Entries-1:0] vic_claimed_q;
+  way_t       [   Entries-1:0] vic_way_q;
+  logic       [   Entries-1:0] vb_own_q;
+  logic       [   Entries-1:0] flag_q;
+  logic       [   Entries-1:0] vpass_done_q;
+  logic       [   Entries-1:0] install_q;
+  logic       [   Entries-1:0] vpass_req_q;
+  logic       [   Entries-1:0] vpass_wait_q;
+  vb_t        [   Entries-1:0] vb_q;
+  logic       [   Entries-1:0] rsp_todo_q;
+  rsp_op_e    [   Entries-1:0] rsp_op_q;
+  resp_e      [   Entries-1:0] rsp_resp_q;
+  resp_err_e  [   Entries-1:0] rsp_err_q;
+  logic       [CountWidth-1:0] alloc_count_q;
+
+  assign pass_req          = pass_req_q;
+  assign pass_kind         = pass_kind_q;
+  assign entry_req         = req_q;
+  assign entry_sf_excl     = sf_excl_q;
+  assign entry_vic_claimed = vic_claimed_q;
+  assign entry_vic_way     = vic_way_q;
+  assign entry_flag        = flag_q;
+  assign vpass_req         = vpass_req_q;
+  assign entry_valid       = valid_q;
+  assign entry_vb          = vb_q;
+  assign free_count        = CountWidth'(Entries - 1) - alloc_count_q;
+
+  // REQUEST DECODE
+  entry_req_t new_req;
+  logic       new_is_pcrd;
+
+  always_comb begin
+    new_req              = '0;
+    new_req.line         = req_flit.addr[PaWidth-1:LineOffsetWidth];
+    new_req.opcode       = req_flit.opcode;
+    new_req.src_id       = req_flit.src_id;
+    new_req.txn_id       = req_flit.txn_id;
+    new_req.qos          = req_flit.qos;
+    new_req.exp_comp_ack = req_flit.exp_comp_ack;
+    for (int c = 0; c < Clusters; c++) begin
+      if (ClusterIds[c] == req_flit.src_id) begin
+        new_req.is_cluster = 1'b1;
+        new_req.cluster    = cidx_t'(c);
+      end
+    end
+  end
+
+  assign new_is_pcrd = req_flit.opcode == REQ_PCRD_RETURN;
+
+  // FREE ENTRY
+  // The next free entry is chosen a cycle ahead from registered state.
+  logic   [Entries-1:0] free_vec;
+  logic                 free_found_q;
+  entry_t               free_idx_q;
+  logic                 alloc_fire;
+  logic                 retire_fire;
+  entry_t               retire_idx;
+
+  always_comb begin
+    free_vec = ~valid_q;
+    free_vec[MaintEntry] = 1'b0;
+    if (alloc_fire) free_vec[free_idx_q] = 1'b0;
+    if (retire_fire) free_vec[retire_idx] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_found_q <= 1'b0;
+      free_idx_q   <= '0;
+    end else begin
+      free_found_q <= 1'b0;
+      free_idx_q   <= '0;
+      for (int e = Entries - 1; e >= 0; e--) begin
+        if (free_vec[e]) begin
+          free_found_q <= 1'b1;
+          free_idx_q   <= entry_t'(e);
+        end
+      end
+    end
+  end
+
+  // ADMISSION
+  logic admit;
+  logic stall;
+
+  lse_hn_retry #(
+      .NodeId    (NodeId),
+      .Entries   (Entries),
+      .Requesters(Requesters)
+  ) u_retry (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_class_min (cfg_class_min),
+      .trk_free_count(free_count),
+      .req_valid     (req_valid),
+      .req_flit      (req_flit),
+      .req_admit     (admit),
+      .req_stall     (stall),
+      .req_bad_credit(req_bad_credit),
+      .retire_valid  (retire_fire),
+      .retire_class  (class_q[retire_idx]),
+      .rsp_valid     (retry_rsp_valid),
+      .rsp_flit      (retry_rsp_flit),
+      .rsp_ready     (retry_rsp_ready),
+      .used_q        (class_used),
+      .granted_q     (class_granted),
+      .waiters       ()
+  );
+
+  // Admission counts guarantee a free entry, free_found_q only guards reset.
+  assign alloc_fire = req_valid && !new_is_pcrd && admit && free_found_q;
+  assign req_pop    = req_valid && !stall && (new_is_pcrd || !admit || free_found_q);
+
+  // CAM
+  logic alloc_sleep;
+  logic alloc_block;
+  logic alloc_block_vb;
+  entry_t alloc_block_idx;
+  logic wake_valid;
+  entry_t wake_entry;
+  logic claim_fire;
+  logic release_fire;
+  entry_t release_idx;
+  logic release_to_vb;
+  logic [Entries-1:0] victim_valid;
+
+  lse_hn_cam #(
+      .Entries(Entries)
+  ) u_cam (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .entry_valid    (valid_q),
+      .alloc_valid    (alloc_fire),
+      .alloc_entry    (free_idx_q),
+      .alloc_line     (new_req.line),
+      .alloc_sleep    (alloc_sleep),
+      .alloc_block    (alloc_block),
+      .alloc_block_vb (alloc_block_vb),
+      .alloc_block_idx(alloc_block_idx),
+      .pend_valid     (pend_valid),
+      .pend_line      (pend_line),
+      .pend_entry     (pend_entry),
+      .vchk_line      (vchk_line),
+      .vchk_busy      (vchk_busy),
+      .claim_valid    (claim_fire),
+      .claim_entry    (vres_entry),
+      .claim_line     (vres_line),
+      .release_valid  (release_fire),
+      .release_entry  (release_idx),
+      .release_to_vb  (release_to_vb),
+      .release_vb     (vb_q[release_idx]),
+      .vb_valid       (vb_valid),
+      .vb_line        (vb_line),
+      .vb_free        (vb_free),
+      .retire_valid   (retire_fire),
+      .retire_entry   (retire_idx),
+      .wake_valid     (wake_valid),
+      .wake_entry     (wake_entry),
+      .entry_line     (),
+      .victim_valid   (victim_valid),
+      .victim_line    (victim_line)
+  );
+
+  assign claim_fire = vres_valid && !vres_busy && !vres_none;
+
+  // VICTIM RELEASE
+  // One back-invalidation finishes per cycle at most, so the lowest is taken
+  // and the others keep their done flag high until their turn. A victim that
+  // returned dirty data keeps its claim until a victim pass has dropped any
+  // cache copy, which memory is about to overtake.
+  logic [Entries-1:0] victim_ready;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      victim_ready[e] = vsnp_done[e] && !vpass_req_q[e] && !vpass_wait_q[e] &&
+          (!vsnp_dirty[e] || vpass_done_q[e]);
+    end
+    release_fire = 1'b0;
+    release_idx  = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (victim_ready[e]) begin
+        release_fire = 1'b1;
+        release_idx  = entry_t'(e);
+      end
+    end
+  end
+
+  assign vrelease_valid  = release_fire;
+  assign vrelease_entry  = release_idx;
+  assign release_to_vb   = release_fire && vb_own_q[release_idx] && vsnp_dirty[release_idx];
+  assign vb_write_valid  = release_to_vb;
+  assign vb_write_idx    = vb_q[release_idx];
+  assign vb_cancel_valid = release_fire && vb_own_q[release_idx] && !vsnp_dirty[release_idx];
+  assign vb_cancel_idx   = vb_q[release_idx];
+
+  // RETIREMENT
+  logic [Entries-1:0] done;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      done[e] = valid_q[e] && !sleep_q[e] && !blocked_q[e] && !pass_req_q[e] && !in_pass_q[e] &&
+          !ack_wait_q[e] && !wrdata_wait_q[e] && !rsp_todo_q[e] && !unit_busy[e] &&
+          !victim_valid[e] && !vb_own_q[e] && !install_q[e] && !vpass_req_q[e] && !vpass_wait_q[e];
+    end
+  end
+
+  always_comb begin
+    retire_fire = 1'b0;
+    retire_idx  = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (done[e]) begin
+        retire_fire = 1'b1;
+        retire_idx  = entry_t'(e);
+      end
+    end
+  end
+
+  // RESPONSE EGRESS
+  logic   rsp_pick_valid;
+  entry_t rsp_pick;
+  logic   rsp_take;
+
+  always_comb begin
+    rsp_pick_valid = 1'b0;
+    rsp_pick       = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (rsp_todo_q[e]) begin
+        rsp_pick_valid = 1'b1;
+        rsp_pick       = entry_t'(e);
+      end
+    end
+  end
+
+  assign rsp_take = rsp_pick_valid && (!rsp_valid || rsp_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+      rsp_flit  <= '0;
+    end else if (!rsp_valid || rsp_ready) begin
+      rsp_valid <= rsp_pick_valid;
+      if (rsp_pick_valid) begin
+        rsp_flit              <= '0;
+        rsp_flit.qos          <= req_q[rsp_pick].qos;
+        rsp_flit.tgt_id       <= req_q[rsp_pick].src_id;
+        rsp_flit.src_id       <= NodeId;
+        rsp_flit.txn_id       <= req_q[rsp_pick].txn_id;
+        rsp_flit.opcode       <= rsp_op_q[rsp_pick];
+        rsp_flit.resp_err     <= rsp_err_q[rsp_pick];
+        rsp_flit.resp         <= rsp_resp_q[rsp_pick];
+        rsp_flit.dbid         <= dbid_t'(rsp_pick);
+        rsp_flit.comp_ack_req <= rsp_op_q[rsp_pick] == RSP_COMP && ack_wait_q[rsp_pick];
+        rsp_flit.hdr_par      <= 1'b0;
+      end
+    end
+  end
+
+  // ENTRY UPDATES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q       <= '0;
+      class_q       <= '0;
+      sleep_q       <= '0;
+      blocked_q     <= '0;
+      block_vb_q    <= '0;
+      block_idx_q   <= '0;
+      pass_req_q    <= '0;
+      pass_kind_q   <= '0;
+      in_pass_q     <= '0;
+      ack_wait_q    <= '0;
+      wrdata_wait_q <= '0;
+      complete_q    <= '0;
+      sf_excl_q     <= '0;
+      vic_claimed_q <= '0;
+      vic_way_q     <= '0;
+      vb_own_q      <= '0;
+      flag_q        <= '0;
+      install_q     <= '0;
+      vpass_req_q   <= '0;
+      vpass_wait_q  <= '0;
+      vpass_done_q  <= '0;
+      vb_q          <= '0;
+      rsp_todo_q    <= '0;
+      rsp_op_q      <= '0;
+      rsp_resp_q    <= '0;
+      rsp_err_q     <= '0;
+      alloc_count_q <= '0;
+    end else begin
+      alloc_count_q <= alloc_count_q + CountWidth'(alloc_fire) - CountWidth'(retire_fire);
+
+      // retire and wake
+      if (retire_fire) begin
+        valid_q[retire_idx]       <= 1'b0;
+        sf_excl_q[retire_idx]     <= '0;
+        vic_claimed_q[retire_idx] <= 1'b0;
+      end
+      if (wake_valid) begin
+        sleep_q[wake_entry]     <= 1'b0;
+        pass_req_q[wake_entry]  <= 1'b1;
+        pass_kind_q[wake_entry] <= PASS_DECIDE;
+      end
+
+      // blocked requests follow the victim or the victim buffer entry
+      for (int e = 0; e < Entries; e++) begin
+        if (valid_q[e] && blocked_q[e]) begin
+          if (!block_vb_q[e] && release_fire && block_idx_q[e] == release_idx) begin
+            if (release_to_vb) begin
+              block_vb_q[e]  <= 1'b1;
+              block_idx_q[e] <= entry_t'(vb_q[release_idx]);
+            end else begin
+              blocked_q[e]   <= 1'b0;
+              pass_req_q[e]  <= 1'b1;
+              pass_kind_q[e] <= PASS_DECIDE;
+            end
+          end
+          if (block_vb_q[e] && vb_free[vb_t'(block_idx_q[e])]) begin
+            blocked_q[e]   <= 1'b0;
+            pass_req_q[e]  <= 1'b1;
+            pass_kind_q[e] <= PASS_DECIDE;
+          end
+        end
+      end
+
+      // unit events
+      for (int e = 0; e < Entries; e++) begin
+        if (snp_done[e] && complete_q[e]) begin
+          complete_q[e]  <= 1'b0;
+          pass_req_q[e]  <= 1'b1;
+          pass_kind_q[e] <= PASS_COMPLETE;
+        end
+        if (wrdata_done[e] && wrdata_wait_q[e]) begin
+          wrdata_wait_q[e] <= 1'b0;
+          pass_req_q[e]    <= 1'b1;
+          pass_kind_q[e]   <= PASS_WBDATA;
+        end
+      end
+      for (int e = 0; e < Entries; e++) begin
+        if (vsnp_done[e] && vsnp_dirty[e] && !vpass_req_q[e] && !vpass_wait_q[e] && !vpass_done_q[e])
+          vpass_req_q[e] <= 1'b1;
+        if (fill_done[e] && install_q[e]) begin
+          install_q[e]   <= 1'b0;
+          pass_req_q[e]  <= 1'b1;
+          pass_kind_q[e] <= PASS_INSTALL;
+        end
+      end
+      if (release_fire) begin
+        vb_own_q[release_idx]     <= 1'b0;
+        vpass_done_q[release_idx] <= 1'b0;
+      end
+      if (ack_valid) ack_wait_q[ack_entry] <= 1'b0;
+      if (rsp_take) rsp_todo_q[rsp_pick] <= 1'b0;
+
+      // passes
+      if (issue_valid && issue_victim) begin
+        vpass_req_q[issue_entry]  <= 1'b0;
+        vpass_wait_q[issue_entry] <= 1'b1;
+      end else if (issue_valid) begin
+        pass_req_q[issue_entry] <= 1'b0;
+        in_pass_q[issue_entry]  <= 1'b1;
+      end
+      if (act.valid && act.victim_pass) begin
+        vpass_wait_q[act.entry] <= 1'b0;
+        vpass_done_q[act.entry] <= 1'b1;
+      end
+      if (act.valid && !act.victim_pass) begin
+        if (!act.vchk) in_pass_q[act.entry] <= 1'b0;
+        if (act.install) install_q[act.entry] <= 1'b1;
+        if (act.replay) begin
+          pass_req_q[act.entry]  <= 1'b1;
+          pass_kind_q[act.entry] <= act.replay_kind;
+        end
+        if (act.rsp) begin
+          rsp_todo_q[act.entry] <= 1'b1;
+          rsp_op_q[act.entry]   <= act.rsp_op;
+          rsp_resp_q[act.entry] <= act.rsp_resp;
+          rsp_err_q[act.entry]  <= act.rsp_err;
+        end
+        if (act.wait_ack) ack_wait_q[act.entry] <= 1'b1;
+        if (act.wait_wrdata) wrdata_wait_q[act.entry] <= 1'b1;
+        if (act.complete) complete_q[act.entry] <= 1'b1;
+        if (act.vsnoop) vic_claimed_q[act.entry] <= 1'b0;
+        if (act.set_flag) flag_q[act.entry] <= 1'b1;
+        if (act.vb_reserve) begin
+          vb_own_q[act.entry] <= 1'b1;
+          vb_q[act.entry]     <= vb_alloc_idx;
+        end
+      end
+      if (vres_valid) begin
+        in_pass_q[vres_entry]   <= 1'b0;
+        pass_req_q[vres_entry]  <= 1'b1;
+        pass_kind_q[vres_entry] <= PASS_DECIDE;
+        if (vres_none) begin
+          sf_excl_q[vres_entry] <= '0;
+        end else if (vres_busy) begin
+          sf_excl_q[vres_entry][vres_way] <= 1'b1;
+        end else begin
+          vic_claimed_q[vres_entry] <= 1'b1;
+          vic_way_q[vres_entry]     <= vres_way;
+        end
+      end
+
+      // allocation
+      if (alloc_fire) begin
+        valid_q[free_idx_q]       <= 1'b1;
+        class_q[free_idx_q]       <= class_t'(req_flit.qos[QosWidth-1-:ClassWidth]);
+        sleep_q[free_idx_q]       <= alloc_sleep;
+        blocked_q[free_idx_q]     <= alloc_block;
+        block_vb_q[free_idx_q]    <= alloc_block_vb;
+        block_idx_q[free_idx_q]   <= alloc_block_idx;
+        pass_req_q[free_idx_q]    <= !alloc_sleep && !alloc_block;
+        pass_kind_q[free_idx_q]   <= PASS_DECIDE;
+        in_pass_q[free_idx_q]     <= 1'b0;
+        ack_wait_q[free_idx_q]    <= 1'b0;
+        wrdata_wait_q[free_idx_q] <= 1'b0;
+        complete_q[free_idx_q]    <= 1'b0;
+        sf_excl_q[free_idx_q]     <= '0;
+        vic_claimed_q[free_idx_q] <= 1'b0;
+        vb_own_q[free_idx_q]      <= 1'b0;
+        flag_q[free_idx_q]        <= 1'b0;
+        install_q[free_idx_q]     <= 1'b0;
+        rsp_todo_q[free_idx_q]    <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_fire) req_q[free_idx_q] <= new_req;
+  end
+
+endmodule

@@ -1,0 +1,86 @@
+// Victim buffer: lines on their way to memory, held in the CAM until accepted.
+module lse_hn_vb
+  import lse_pkg::*;
+  import lse_hn_pkg::*;
+#(
+    parameter int unsigned Entries = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input action_t                  act,
+    input line_addr_t [Entries-1:0] victim_line,
+
+    input logic write_valid,   // back-invalidation returned dirty data
+    input vb_t  write_idx,
+    input logic cancel_valid,  // no dirty data came back
+    input vb_t  cancel_idx,
+
+    input logic [VbEntries-1:0] slot_busy,  // memory request or write data pending
+
+    output logic                       avail,
+    output vb_t                        alloc_idx,
+    output logic       [VbEntries-1:0] valid,
+    output line_addr_t [VbEntries-1:0] line,
+    output logic       [VbEntries-1:0] free
+);
+
+  logic       [VbEntries-1:0] valid_q;
+  logic       [VbEntries-1:0] writing_q;
+  logic       [VbEntries-1:0] started_q;
+  line_addr_t [VbEntries-1:0] line_q;
+  logic                       alloc;
+  logic       [          3:0] free_count;
+
+  assign valid = valid_q;
+  assign line  = line_q;
+  assign alloc = act.valid && act.vb_reserve;
+
+  always_comb begin
+    alloc_idx  = '0;
+    free_count = '0;
+    for (int v = VbEntries - 1; v >= 0; v--) begin
+      if (!valid_q[v]) alloc_idx = vb_t'(v);
+    end
+    for (int v = 0; v < VbEntries; v++) free_count += 4'(!valid_q[v]);
+  end
+
+  // a reservation made at L+5 is counted for the pass at L+4
+  assign avail = free_count > 4'(alloc);
+
+  // The write is done once the port has taken the request and the data has left.
+  always_comb begin
+    for (int v = 0; v < VbEntries; v++) begin
+      free[v] = (valid_q[v] && writing_q[v] && started_q[v] && !slot_busy[v]) ||
+                (cancel_valid && cancel_idx == vb_t'(v));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q   <= '0;
+      writing_q <= '0;
+      started_q <= '0;
+    end else begin
+      for (int v = 0; v < VbEntries; v++) begin
+        if (free[v]) begin
+          valid_q[v]   <= 1'b0;
+          writing_q[v] <= 1'b0;
+          started_q[v] <= 1'b0;
+        end
+        if (writing_q[v] && slot_busy[v]) started_q[v] <= 1'b1;
+      end
+      if (write_valid) writing_q[write_idx] <= 1'b1;
+      if (alloc) begin
+        valid_q[alloc_idx]   <= 1'b1;
+        writing_q[alloc_idx] <= 1'b0;
+        started_q[alloc_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) line_q[alloc_idx] <= victim_line[act.entry];
+  end
+
+endmodule
