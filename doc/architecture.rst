@@ -127,3 +127,7 @@ purge for that cluster runs.
 .. include:: arch/mem_port.rst
 
 .. include:: arch/misc.rst
+
+.. include:: arch/formal.rst
+
+.. include:: arch/implementation.rst

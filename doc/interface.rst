@@ -577,4 +577,8 @@ section.
 
 .. include:: spec/mem_port.rst
 
+.. include:: spec/home_slice.rst
+
+.. include:: spec/home_arrays.rst
+
 .. include:: spec/config.rst

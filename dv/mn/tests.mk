@@ -71,3 +71,9 @@ $(MN_BUILD)/top_%.vl.result: mn-force
 		+verilator+coverage+file+$(MN_BUILD)/coverage/top_$*.dat ) \
 		> $(MN_BUILD)/top_$*.vl.log 2>&1; \
 		dv/bin/verdict.sh $$? $(MN_BUILD)/top_$*.vl.log "$* top smoke verilator" > $@
+
+# The unit testbench alone in the simulator, for the misc node's mutants.
+.PHONY: test-mn-unit
+
+test-mn-unit: $(foreach s,$(MN_SEEDS),$(MN_BUILD)/unit_seed$(s).sim.result)
+	@dv/bin/summary.sh $^
