@@ -1,0 +1,2 @@
+rtl/xp/lse_xp_chk.sv
+rtl/xp/lse_xp_bind.sv
