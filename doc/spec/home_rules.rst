@@ -1,0 +1,117 @@
+Home protocol rules for requesters
+==================================
+
+A home slice serializes every cacheable request per line and answers each
+request with exactly one completion. A requester keeps at most one request per
+line in flight. The rules below are the ones a requester or a testbench can
+observe.
+
+Completions
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - requester state when sent
+     - completion
+     - CompAck
+   * - ReadShared
+     - I
+     - CompData_UC when no other cluster holds the line, otherwise
+       CompData_SC, from the home or forwarded by the owner
+     - yes
+   * - ReadUnique
+     - I or SC
+     - CompData_UC, or CompData_UD_PD when dirty data is forwarded
+     - yes
+   * - CleanUnique
+     - SC or SD
+     - Comp_UC while the home still shows the requester holding the line,
+       CompData_UC after its copy was invalidated by an earlier transaction
+     - yes
+   * - WriteBackFull
+     - UD or SD
+     - CompDBIDResp, then the requester sends CopyBackWrData
+     - no
+   * - WriteEvictFull
+     - UC
+     - CompDBIDResp, then the requester sends CopyBackWrData
+     - no
+   * - Evict
+     - UC or SC
+     - Comp
+     - no
+
+A request may instead get RetryAck. It is then resent with AllowRetry clear
+once the requester holds a PCrdGrant of the same class. A PCrdGrant can arrive
+before the RetryAck it belongs to, and the requester must keep it. A grant
+belongs to a requester and class, not to a request or line.
+
+A CleanUnique requester that is snooped to I while the request is outstanding
+must accept CompData_UC. Comp in that state is a protocol error.
+
+A CopyBack carries the requester's state when the data leaves. A requester that
+lost the line to a snoop sends state I, and the home discards the data. The
+home also discards a CopyBack from a requester that its filter no longer shows
+holding the line.
+
+Unique grants and forwarding
+----------------------------
+
+CompData_UC, CompData_UD_PD and Comp for CleanUnique leave the home only after
+every invalidating snoop response for the line has arrived. A forwarding
+snoop that invalidates (SnpUniqueFwd) goes to the owner only when it is the
+sole other holder, or after every other holder has answered. SnpSharedFwd goes
+to the owner at once.
+
+An owner answers SnpSharedFwd by keeping SC (from UC) or SD (from UD or SD) and
+forwarding CompData_SC. It answers SnpUniqueFwd by going to I and forwarding
+CompData_UC, or CompData_UD_PD when it held the line dirty. A holder that has
+a WriteBackFull or WriteEvictFull outstanding answers any snoop by going to I,
+returns dirty data to the home (SnpRespData_I_PD) and never forwards. The home
+then sends the CompData itself.
+
+Requests that meet on one line
+------------------------------
+
+The home takes requests to one line one at a time, in the order the
+tracker accepted them. A later request waits for the earlier one's CompAck or
+write data.
+
+* A snoop from an earlier transaction can reach a requester whose own request
+  to the line is outstanding. The requester answers from its current state,
+  and the home treats its request by the state the filter shows when the
+  request's turn comes.
+* A back-invalidation (SnpCleanInvalid) of a line that the filter evicts can
+  reach a requester whose ReadUnique or CleanUnique to that line is
+  outstanding. The request waits until the back-invalidation completes and is
+  then served as from I.
+* No snoop reaches a requester between its CompData or Comp and its CompAck.
+
+Isolation and domain exit
+-------------------------
+
+A cluster outside the domain is answered by its port. After an orderly exit
+every snoop gets SnpResp_I. After isolation every snoop gets SnpResp_I with the
+isolated flag, owed CompAcks are sent, owed write data is sent with every
+granule poisoned, and every PCrdGrant not used is returned with PCrdReturn.
+
+* A line that the filter shows the isolated cluster holding unique or as dirty
+  owner is delivered poisoned and stays poisoned in the system cache until it
+  is fully written. This includes lines the cluster held clean.
+* When a cluster is isolated after sending the first beat of a forwarded
+  CompData, its port sends the second beat with every granule poisoned and
+  answers the home with SnpRespFwded_I and the isolated flag. The requester
+  gets exactly two beats and one completion.
+* A Fwd snoop that the isolated cluster had not started gets SnpResp_I with the
+  isolated flag, and the home sends the CompData itself.
+
+Free order
+----------
+
+No order is guaranteed between any two messages to one requester, except the
+two beats of one CompData. In particular, a snoop may arrive before or after
+the completion of the requester's own request, PCrdGrant may overtake
+RetryAck, and a forwarded CompData may arrive before the home has the owner's
+SnpRespFwded.

@@ -1,0 +1,1215 @@
+const
+  REQUESTERS: 3;
+  LINES:      2;
+  ENTRIES:    2;
+  MAX_VALUE:  1;      -- stores per line before the counter stops
+  FULL_LINES: 1;      -- the other line serves one requester of its own, ReadShared and Evict only
+
+  -- the full state space is out of reach, so each run checks one scenario
+  SCENARIO_COLLIDE: 1;  -- both lines, filter eviction races, no isolation or exit
+  SCENARIO_ISOLATE: 2;  -- one line, isolation, domain exit
+  SCENARIO: SCENARIO_COLLIDE;
+  USED_LINES:  (SCENARIO = SCENARIO_COLLIDE) ? 2 : 1;
+  SILENT_DROP: SCENARIO = SCENARIO_ISOLATE;
+  DOMAIN_EXIT: SCENARIO = SCENARIO_ISOLATE;
+  ISOLATION:   SCENARIO = SCENARIO_ISOLATE;
+
+  -- set to false to bring back a fault that the model found
+  FIX_UNIQUE_AFTER_INVALIDATE: true;
+  FIX_FWD_AFTER_OTHERS:        true;
+  FIX_COPYBACK_PRESENCE:       true;
+  FIX_ISOLATED_OWNER_POISON:   true;
+  FIX_PROXY_FWD_BEATS:         true;
+
+type
+  Requester: scalarset(REQUESTERS);
+  Line:      0..LINES-1;
+  Entry:     scalarset(ENTRIES);
+  Value:     0..MAX_VALUE;
+  Count:     0..REQUESTERS;
+
+  CacheState: enum { I, UC, UD, SC, SD };
+  Domain:     enum { IN_DOMAIN, OUT_OF_DOMAIN, ISOLATED };
+
+  ReqOp: enum { READ_SHARED, READ_UNIQUE, CLEAN_UNIQUE,
+                WRITE_BACK_FULL, WRITE_EVICT_FULL, EVICT };
+  Pending: enum { NONE, SENT, RETRIED };
+
+  RspOp: enum { RETRY_ACK, COMP_DATA, COMP, COMP_DBID_RESP };
+  SnpOp: enum { SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_UNIQUE, SNP_CLEAN_INVALID };
+  SnpRspOp: enum { SNP_RESP, SNP_RESP_DATA, SNP_RESP_FWDED };
+
+  FilterState: enum { F_SHARED, F_UNIQUE, F_DIRTY_SHARED };
+  EntryState: enum { E_FREE, E_RESERVED, E_SLEEP, E_ACTIVE };
+  FwdState: enum { FWD_NONE, FWD_AFTER_OTHERS, FWD_SENT };
+
+  -- REQUESTER
+  CacheLine: record
+    state: CacheState;
+    value: Value;
+    poison: boolean;
+    pend: Pending;
+    op: ReqOp;
+  end;
+
+  FwdOwed: record         -- Fwd snoop answered, second beat still owed
+    valid: boolean;
+    target: Requester;
+    home_state: CacheState;
+  end;
+
+  RequesterState: record
+    domain: Domain;
+    line: array [Line] of CacheLine;
+    fwd: array [Line] of FwdOwed;
+    credits: Count;       -- PCrdGrants delivered and not used
+  end;
+
+  -- MESSAGES
+  ReqMsg: record
+    valid: boolean;
+    op: ReqOp;
+    allow_retry: boolean;
+  end;
+
+  RspMsg: record          -- home or forwarding owner to requester
+    valid: boolean;
+    op: RspOp;
+    grant: CacheState;
+    value: Value;
+    poison: boolean;
+    beats: 0..2;
+    comp_ack: boolean;
+  end;
+
+  SnpMsg: record
+    valid: boolean;
+    op: SnpOp;
+    fwd_to: Requester;
+  end;
+
+  SnpRspMsg: record
+    valid: boolean;
+    op: SnpRspOp;
+    state: CacheState;    -- snooped cache state after the snoop
+    value: Value;
+    poison: boolean;
+    isolated: boolean;
+  end;
+
+  WbDataMsg: record
+    valid: boolean;
+    state: CacheState;    -- state when the data left; I carries no data
+    value: Value;
+    poison: boolean;
+  end;
+
+  -- HOME
+  Filter: record
+    valid: boolean;
+    tag: Line;
+    present: array [Requester] of boolean;
+    state: FilterState;
+    owner: Requester;
+  end;
+
+  HomeCopy: record
+    valid: boolean;
+    dirty: boolean;
+    value: Value;
+    poison: boolean;
+  end;
+
+  TrackerEntry: record
+    state: EntryState;
+    req: Requester;
+    line: Line;
+    op: ReqOp;
+    behind: boolean;      -- allocated behind another sleeper on its line
+    snoop_wait: array [Requester] of boolean;
+    fwd: FwdState;
+    fwd_owner: Requester;
+    grant: CacheState;
+    lost_owner: boolean;  -- an isolated unique or dirty owner answered
+    comp_sent: boolean;
+    ack_wait: boolean;
+    data_wait: boolean;
+    has_victim: boolean;
+    victim: Line;
+    victim_wait: array [Requester] of boolean;
+    victim_owned: boolean;
+    victim_owner: Requester;
+  end;
+
+var
+  rq: array [Requester] of RequesterState;
+
+  req_net: array [Requester] of array [Line] of ReqMsg;
+  rsp_net: array [Requester] of array [Line] of RspMsg;
+  snp_net: array [Requester] of array [Line] of SnpMsg;
+  snp_rsp_net: array [Requester] of array [Line] of SnpRspMsg;
+  wb_net: array [Requester] of array [Line] of WbDataMsg;
+
+  filter: Filter;
+  cache: array [Line] of HomeCopy;
+  memory: array [Line] of HomeCopy;
+  entry: array [Entry] of TrackerEntry;
+  grant_queue: array [0..REQUESTERS-1] of Requester;
+  grant_queue_len: 0..REQUESTERS;
+  grants_owed: array [Requester] of Count;
+
+  -- GHOST STATE
+  last_value: array [Line] of Value;
+  lost: array [Line] of boolean;     -- a unique or dirty copy went with an isolated cluster
+  isolations: 0..1;
+  line_user: array [Line] of Requester;   -- the one requester of a restricted line
+
+-- HELPERS
+
+-- the requester of a restricted line uses no other line
+function LineUser(r: Requester; l: Line): boolean;
+begin
+  if l >= FULL_LINES then
+    if isundefined(line_user[l]) then
+      return forall m: Line do rq[r].line[m].state = I & rq[r].line[m].pend = NONE endforall;
+    endif;
+    return line_user[l] = r;
+  endif;
+  return forall m: Line do m < FULL_LINES | isundefined(line_user[m]) | line_user[m] != r endforall;
+end;
+
+procedure ClearReq(var m: ReqMsg);
+begin
+  undefine m; m.valid := false;
+end;
+
+procedure ClearRsp(var m: RspMsg);
+begin
+  undefine m; m.valid := false;
+end;
+
+procedure ClearSnp(var m: SnpMsg);
+begin
+  undefine m; m.valid := false;
+end;
+
+procedure ClearSnpRsp(var m: SnpRspMsg);
+begin
+  undefine m; m.valid := false;
+end;
+
+procedure ClearWb(var m: WbDataMsg);
+begin
+  undefine m; m.valid := false;
+end;
+
+procedure ClearFwd(var f: FwdOwed);
+begin
+  undefine f; f.valid := false;
+end;
+
+procedure ClearLine(var c: CacheLine);
+begin
+  undefine c; c.state := I; c.poison := false; c.pend := NONE;
+end;
+
+procedure ClearFilter();
+begin
+  undefine filter;
+  filter.valid := false;
+  for r: Requester do filter.present[r] := false; end;
+end;
+
+procedure ClearEntry(e: Entry);
+begin
+  undefine entry[e];
+  entry[e].state := E_FREE;
+end;
+
+procedure ClearCopy(var c: HomeCopy);
+begin
+  undefine c; c.valid := false; c.dirty := false; c.poison := false;
+end;
+
+function ValueOk(l: Line; v: Value; p: boolean): boolean;
+begin
+  if p then return lost[l]; endif;
+  return v = last_value[l];
+end;
+
+function FilterHolds(l: Line; r: Requester): boolean;
+begin
+  return filter.valid & filter.tag = l & filter.present[r];
+end;
+
+function FilterOwner(l: Line; r: Requester): boolean;
+begin
+  return FilterHolds(l, r) & filter.state != F_SHARED & filter.owner = r;
+end;
+
+function PresentCount(): Count;
+var n: Count;
+begin
+  n := 0;
+  for r: Requester do
+    if filter.present[r] then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+procedure FilterDrop(r: Requester);
+begin
+  filter.present[r] := false;
+  if filter.state != F_SHARED & filter.owner = r then
+    filter.state := F_SHARED;
+    undefine filter.owner;
+  endif;
+  if PresentCount() = 0 then ClearFilter(); endif;
+end;
+
+procedure FilterSet(l: Line; st: FilterState);
+begin
+  filter.valid := true;
+  filter.tag := l;
+  filter.state := st;
+  undefine filter.owner;
+end;
+
+-- line is held in the CAM by an active entry, as its line or its victim
+function LineBusy(l: Line; self: Entry): boolean;
+begin
+  for e: Entry do
+    if e != self & entry[e].state = E_ACTIVE &
+       (entry[e].line = l | (entry[e].has_victim & entry[e].victim = l)) then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function LineActive(l: Line): boolean;
+begin
+  return exists e: Entry do entry[e].state = E_ACTIVE & entry[e].line = l endexists;
+end;
+
+function Waiting(e: Entry): boolean;
+begin
+  for r: Requester do
+    if entry[e].snoop_wait[r] then return true; endif;
+  endfor;
+  return false;
+end;
+
+function VictimWaiting(e: Entry): boolean;
+begin
+  for r: Requester do
+    if entry[e].victim_wait[r] then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- system cache first, then memory; fills allocate clean
+procedure HomeRead(l: Line; var v: Value; var p: boolean);
+begin
+  if !cache[l].valid then
+    cache[l].valid := true;
+    cache[l].dirty := false;
+    cache[l].value := memory[l].value;
+    cache[l].poison := memory[l].poison;
+  endif;
+  v := cache[l].value;
+  p := cache[l].poison;
+end;
+
+procedure HomeWriteDirty(l: Line; v: Value; p: boolean);
+begin
+  cache[l].valid := true;
+  cache[l].dirty := true;
+  if p then undefine cache[l].value; cache[l].value := 0; else cache[l].value := v; endif;
+  cache[l].poison := p;
+end;
+
+procedure HomePoison(l: Line);
+begin
+  assert isolations = 1 "line poisoned with no cluster isolated";
+  lost[l] := true;
+  HomeWriteDirty(l, 0, true);
+end;
+
+procedure SendRsp(r: Requester; l: Line; op: RspOp; grant: CacheState;
+                  v: Value; p: boolean; ack: boolean);
+begin
+  assert !rsp_net[r][l].valid "second response to one request";
+  rsp_net[r][l].valid := true;
+  rsp_net[r][l].op := op;
+  rsp_net[r][l].comp_ack := ack;
+  if op = COMP_DATA then
+    rsp_net[r][l].grant := grant;
+    rsp_net[r][l].value := v;
+    rsp_net[r][l].poison := p;
+    rsp_net[r][l].beats := 2;
+  elsif op = COMP then
+    rsp_net[r][l].grant := grant;
+    rsp_net[r][l].poison := false;
+  else
+    rsp_net[r][l].poison := false;
+  endif;
+end;
+
+procedure SendCompDataFromHome(e: Entry);
+var v: Value; p: boolean; l: Line;
+begin
+  l := entry[e].line;
+  HomeRead(l, v, p);
+  if entry[e].lost_owner & FIX_ISOLATED_OWNER_POISON then
+    HomePoison(l);
+    p := true;
+  endif;
+  if p then v := 0; endif;
+  assert ValueOk(l, v, p) "home sends stale data";
+  SendRsp(entry[e].req, l, COMP_DATA, entry[e].grant, v, p, true);
+  entry[e].comp_sent := true;
+end;
+
+procedure SendSnoop(r: Requester; l: Line; op: SnpOp; fwd_to: Requester);
+begin
+  assert !snp_net[r][l].valid "second snoop to one holder";
+  snp_net[r][l].valid := true;
+  snp_net[r][l].op := op;
+  if op = SNP_SHARED_FWD | op = SNP_UNIQUE_FWD then
+    snp_net[r][l].fwd_to := fwd_to;
+  endif;
+end;
+
+-- free an entry, or pass it to the oldest retried requester
+procedure GrantNext(e: Entry);
+var h: Requester; granted: boolean;
+begin
+  ClearEntry(e);
+  granted := false;
+  while !granted & grant_queue_len > 0 do
+    h := grant_queue[0];
+    for i: 0..REQUESTERS-2 do
+      if isundefined(grant_queue[i+1]) then undefine grant_queue[i];
+      else grant_queue[i] := grant_queue[i+1];
+      endif;
+    endfor;
+    undefine grant_queue[REQUESTERS-1];
+    grant_queue_len := grant_queue_len - 1;
+    grants_owed[h] := grants_owed[h] - 1;
+    if grants_owed[h] > 0 then
+      grant_queue[grant_queue_len] := h;
+      grant_queue_len := grant_queue_len + 1;
+    endif;
+    -- the port of an isolated cluster returns a grant at once
+    if rq[h].domain != ISOLATED then
+      granted := true;
+      entry[e].state := E_RESERVED;
+      entry[e].req := h;
+      rq[h].credits := rq[h].credits + 1;
+    endif;
+  endwhile;
+end;
+
+function EntryDone(e: Entry): boolean;
+begin
+  return entry[e].state = E_ACTIVE & !entry[e].ack_wait & !entry[e].data_wait &
+         !Waiting(e) & !entry[e].has_victim & entry[e].fwd = FWD_NONE;
+end;
+
+procedure RetireDone();
+begin
+  for e: Entry do
+    if EntryDone(e) then GrantNext(e); endif;
+  endfor;
+end;
+
+procedure TakeCompAck(r: Requester; l: Line);
+var done: boolean;
+begin
+  done := false;
+  for e: Entry do
+    if entry[e].state = E_ACTIVE & entry[e].line = l & entry[e].req = r & entry[e].ack_wait then
+      entry[e].ack_wait := false;
+      done := true;
+    endif;
+  endfor;
+  if !done then error "CompAck with no transaction"; endif;
+  RetireDone();
+end;
+
+procedure QueueRetried(r: Requester);
+begin
+  if grants_owed[r] = 0 then
+    grant_queue[grant_queue_len] := r;
+    grant_queue_len := grant_queue_len + 1;
+  endif;
+  grants_owed[r] := grants_owed[r] + 1;
+end;
+
+-- unique grant or completion once every invalidating response is counted
+procedure FinishSnoops(e: Entry);
+var o: Requester; r: Requester; l: Line;
+begin
+  r := entry[e].req;
+  l := entry[e].line;
+  if entry[e].fwd = FWD_AFTER_OTHERS then
+    o := entry[e].fwd_owner;
+    entry[e].fwd := FWD_SENT;
+    entry[e].snoop_wait[o] := true;
+    SendSnoop(o, l, SNP_UNIQUE_FWD, r);
+    return;
+  endif;
+
+  -- an owner that answered without forwarding leaves the data to home
+  entry[e].fwd := FWD_NONE;
+  if !entry[e].comp_sent then
+    if entry[e].op = CLEAN_UNIQUE then
+      SendRsp(r, l, COMP, UC, 0, false, true);
+    else
+      SendCompDataFromHome(e);
+    endif;
+    entry[e].comp_sent := true;
+  endif;
+  if entry[e].op != READ_SHARED then
+    ClearFilter(); FilterSet(l, F_UNIQUE); filter.present[r] := true; filter.owner := r;
+  endif;
+end;
+
+-- DECISION PASS
+
+function CanDecide(e: Entry): boolean;
+begin
+  -- a busy victim replays the pass
+  return entry[e].state = E_SLEEP & !entry[e].behind & !LineBusy(entry[e].line, e) &
+    !(filter.valid & filter.tag != entry[e].line & LineBusy(filter.tag, e) &
+      (entry[e].op = READ_SHARED | entry[e].op = READ_UNIQUE | entry[e].op = CLEAN_UNIQUE));
+end;
+
+procedure Decide(e: Entry);
+var r: Requester; l: Line; others: Count; o: Requester; has_owner: boolean;
+    v: Value; p: boolean;
+begin
+  r := entry[e].req;
+  l := entry[e].line;
+  entry[e].state := E_ACTIVE;
+  entry[e].lost_owner := false;
+  entry[e].has_victim := false;
+  entry[e].fwd := FWD_NONE;
+  entry[e].comp_sent := false;
+  entry[e].ack_wait := false;
+  entry[e].data_wait := false;
+  for q: Requester do
+    entry[e].snoop_wait[q] := false;
+    entry[e].victim_wait[q] := false;
+  endfor;
+
+  -- wake order on the line
+  for f: Entry do
+    if f != e & entry[f].state = E_SLEEP & entry[f].line = l then
+      entry[f].behind := false;
+    endif;
+  endfor;
+
+  -- writebacks and Evict never allocate a filter way
+  if entry[e].op = WRITE_BACK_FULL | entry[e].op = WRITE_EVICT_FULL then
+    SendRsp(r, l, COMP_DBID_RESP, I, 0, false, false);
+    entry[e].data_wait := true;
+    return;
+  endif;
+  if entry[e].op = EVICT then
+    if FilterHolds(l, r) then FilterDrop(r); endif;
+    SendRsp(r, l, COMP, I, 0, false, false);
+    return;
+  endif;
+
+  -- back-invalidate the other line of the set
+  if filter.valid & filter.tag != l then
+    entry[e].has_victim := true;
+    entry[e].victim := filter.tag;
+    entry[e].victim_owned := filter.state != F_SHARED;
+    if filter.state != F_SHARED then
+      entry[e].victim_owner := filter.owner;
+    endif;
+    for q: Requester do
+      if filter.present[q] then
+        entry[e].victim_wait[q] := true;
+        SendSnoop(q, filter.tag, SNP_CLEAN_INVALID, q);
+      endif;
+    endfor;
+    ClearFilter();
+  endif;
+  if !filter.valid then
+    FilterSet(l, F_SHARED);
+  endif;
+
+  -- a requester's own stale bit (silent drop) is forgotten
+  if entry[e].op != CLEAN_UNIQUE & filter.present[r] then
+    FilterDrop(r);
+    if !filter.valid then FilterSet(l, F_SHARED); endif;
+  endif;
+  if entry[e].op = CLEAN_UNIQUE & !filter.present[r] then
+    -- the requester lost its copy while the request waited
+    entry[e].op := READ_UNIQUE;
+  endif;
+
+  others := 0;
+  for q: Requester do
+    if q != r & filter.present[q] then others := others + 1; endif;
+  endfor;
+  has_owner := filter.state != F_SHARED;
+  if has_owner then o := filter.owner; endif;
+  entry[e].ack_wait := true;
+
+  switch entry[e].op
+  case READ_SHARED:
+    entry[e].grant := SC;
+    if has_owner then
+      entry[e].fwd := FWD_SENT;
+      entry[e].fwd_owner := o;
+      entry[e].snoop_wait[o] := true;
+      SendSnoop(o, l, SNP_SHARED_FWD, r);
+    else
+      if others = 0 then entry[e].grant := UC; endif;
+      SendCompDataFromHome(e);
+      if others = 0 then FilterSet(l, F_UNIQUE); filter.owner := r; endif;
+    endif;
+    filter.present[r] := true;
+
+  case READ_UNIQUE:
+    entry[e].grant := UC;
+    if others = 0 then
+      SendCompDataFromHome(e);
+      ClearFilter(); FilterSet(l, F_UNIQUE); filter.owner := r;
+    elsif has_owner & (others = 1 | !FIX_FWD_AFTER_OTHERS) then
+      entry[e].fwd := FWD_SENT;
+      entry[e].fwd_owner := o;
+      entry[e].snoop_wait[o] := true;
+      SendSnoop(o, l, SNP_UNIQUE_FWD, r);
+      for q: Requester do
+        if q != r & q != o & filter.present[q] then
+          entry[e].snoop_wait[q] := true;
+          SendSnoop(q, l, SNP_UNIQUE, q);
+        endif;
+      endfor;
+    else
+      if has_owner then
+        entry[e].fwd := FWD_AFTER_OTHERS;
+        entry[e].fwd_owner := o;
+      endif;
+      for q: Requester do
+        if q != r & filter.present[q] & !(has_owner & q = o) then
+          entry[e].snoop_wait[q] := true;
+          SendSnoop(q, l, SNP_UNIQUE, q);
+        endif;
+      endfor;
+      if !FIX_UNIQUE_AFTER_INVALIDATE & !has_owner then
+        SendCompDataFromHome(e);
+      endif;
+    endif;
+    filter.present[r] := true;
+
+  case CLEAN_UNIQUE:
+    if others = 0 then
+      SendRsp(r, l, COMP, UC, 0, false, true);
+      entry[e].comp_sent := true;
+      ClearFilter(); FilterSet(l, F_UNIQUE); filter.owner := r;
+    else
+      for q: Requester do
+        if q != r & filter.present[q] then
+          entry[e].snoop_wait[q] := true;
+          SendSnoop(q, l, SNP_CLEAN_INVALID, q);
+        endif;
+      endfor;
+      if !FIX_UNIQUE_AFTER_INVALIDATE then
+        SendRsp(r, l, COMP, UC, 0, false, true);
+        entry[e].comp_sent := true;
+      endif;
+    endif;
+    filter.present[r] := true;
+  else
+    error "decision on an unknown request";
+  endswitch;
+end;
+
+-- START
+
+startstate
+begin
+  for r: Requester do
+    rq[r].domain := IN_DOMAIN;
+    rq[r].credits := 0;
+    for l: Line do
+      ClearLine(rq[r].line[l]);
+      ClearFwd(rq[r].fwd[l]);
+      ClearReq(req_net[r][l]);
+      ClearRsp(rsp_net[r][l]);
+      ClearSnp(snp_net[r][l]);
+      ClearSnpRsp(snp_rsp_net[r][l]);
+      ClearWb(wb_net[r][l]);
+    endfor;
+    grants_owed[r] := 0;
+  endfor;
+  ClearFilter();
+  for l: Line do
+    ClearCopy(cache[l]);
+    ClearCopy(memory[l]);
+    memory[l].valid := true;
+    memory[l].value := 0;
+    last_value[l] := 0;
+    lost[l] := false;
+  endfor;
+  for e: Entry do ClearEntry(e); endfor;
+  undefine grant_queue;
+  grant_queue_len := 0;
+  isolations := 0;
+  undefine line_user;
+end;
+
+-- REQUESTER RULES
+
+ruleset r: Requester; l: Line do
+
+  rule "issue ReadShared"
+    l < USED_LINES & LineUser(r, l) &
+    rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE & rq[r].line[l].state = I
+  ==>
+  begin
+    if l >= FULL_LINES & isundefined(line_user[l]) then
+      line_user[l] := r;
+    endif;
+    rq[r].line[l].pend := SENT; rq[r].line[l].op := READ_SHARED;
+    assert !req_net[r][l].valid;
+    req_net[r][l].valid := true; req_net[r][l].op := READ_SHARED; req_net[r][l].allow_retry := true;
+  end;
+
+  rule "issue ReadUnique"
+    l < FULL_LINES & LineUser(r, l) & rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE &
+    (rq[r].line[l].state = I | rq[r].line[l].state = SC)
+  ==>
+  begin
+    rq[r].line[l].pend := SENT; rq[r].line[l].op := READ_UNIQUE;
+    assert !req_net[r][l].valid;
+    req_net[r][l].valid := true; req_net[r][l].op := READ_UNIQUE; req_net[r][l].allow_retry := true;
+  end;
+
+  rule "issue CleanUnique"
+    l < FULL_LINES & LineUser(r, l) & rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE &
+    (rq[r].line[l].state = SC | rq[r].line[l].state = SD)
+  ==>
+  begin
+    rq[r].line[l].pend := SENT; rq[r].line[l].op := CLEAN_UNIQUE;
+    assert !req_net[r][l].valid;
+    req_net[r][l].valid := true; req_net[r][l].op := CLEAN_UNIQUE; req_net[r][l].allow_retry := true;
+  end;
+
+  rule "issue WriteBackFull"
+    l < FULL_LINES & LineUser(r, l) & rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE &
+    (rq[r].line[l].state = UD | rq[r].line[l].state = SD)
+  ==>
+  begin
+    rq[r].line[l].pend := SENT; rq[r].line[l].op := WRITE_BACK_FULL;
+    assert !req_net[r][l].valid;
+    req_net[r][l].valid := true; req_net[r][l].op := WRITE_BACK_FULL; req_net[r][l].allow_retry := true;
+  end;
+
+  rule "issue WriteEvictFull"
+    l < FULL_LINES & LineUser(r, l) & rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE & rq[r].line[l].state = UC
+  ==>
+  begin
+    rq[r].line[l].pend := SENT; rq[r].line[l].op := WRITE_EVICT_FULL;
+    assert !req_net[r][l].valid;
+    req_net[r][l].valid := true; req_net[r][l].op := WRITE_EVICT_FULL; req_net[r][l].allow_retry := true;
+  end;
+
+  -- Evict drops the copy at once
+  rule "issue Evict"
+    rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE &
+    (rq[r].line[l].state = UC | rq[r].line[l].state = SC)
+  ==>
+  begin
+    ClearLine(rq[r].line[l]);
+    rq[r].line[l].pend := SENT; rq[r].line[l].op := EVICT;
+    assert !req_net[r][l].valid;
+    req_net[r][l].valid := true; req_net[r][l].op := EVICT; req_net[r][l].allow_retry := true;
+  end;
+
+  rule "store"
+    l < FULL_LINES & rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE &
+    (rq[r].line[l].state = UC | rq[r].line[l].state = UD) & last_value[l] < MAX_VALUE
+  ==>
+  begin
+    last_value[l] := last_value[l] + 1;
+    rq[r].line[l].state := UD;
+    rq[r].line[l].value := last_value[l];
+    rq[r].line[l].poison := false;
+  end;
+
+  rule "silent clean drop"
+    SILENT_DROP & rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE &
+    (rq[r].line[l].state = UC | rq[r].line[l].state = SC)
+  ==>
+  begin
+    ClearLine(rq[r].line[l]);
+  end;
+
+  rule "resend with credit"
+    rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = RETRIED & rq[r].credits > 0
+  ==>
+  begin
+    rq[r].credits := rq[r].credits - 1;
+    rq[r].line[l].pend := SENT;
+    assert !req_net[r][l].valid;
+    req_net[r][l].valid := true; req_net[r][l].op := rq[r].line[l].op; req_net[r][l].allow_retry := false;
+  end;
+
+  rule "receive response"
+    rq[r].domain = IN_DOMAIN & rsp_net[r][l].valid &
+    !(rsp_net[r][l].op = COMP_DATA & rsp_net[r][l].beats < 2)
+  ==>
+  var c: CacheLine; m: RspMsg;
+  begin
+    c := rq[r].line[l];
+    m := rsp_net[r][l];
+    ClearRsp(rsp_net[r][l]);
+    if c.pend != SENT then error "response with no request in flight"; endif;
+
+    switch m.op
+    case RETRY_ACK:
+      rq[r].line[l].pend := RETRIED;
+
+    case COMP_DATA:
+      if !(c.op = READ_SHARED | c.op = READ_UNIQUE | c.op = CLEAN_UNIQUE) then
+        error "CompData for a write or Evict";
+      endif;
+      if c.op = CLEAN_UNIQUE & c.state != I then error "CompData for CleanUnique while the copy is held"; endif;
+      rq[r].line[l].state := m.grant;
+      rq[r].line[l].value := m.value;
+      rq[r].line[l].poison := m.poison;
+      if m.poison then undefine rq[r].line[l].value; rq[r].line[l].value := 0; endif;
+      rq[r].line[l].pend := NONE;
+      undefine rq[r].line[l].op;
+      TakeCompAck(r, l);
+
+    case COMP:
+      if c.op = CLEAN_UNIQUE then
+        if c.state = SC then rq[r].line[l].state := UC;
+        elsif c.state = SD then rq[r].line[l].state := UD;
+        else error "Comp for CleanUnique after the copy was lost";
+        endif;
+        TakeCompAck(r, l);
+      elsif c.op != EVICT then
+        error "Comp for a request that expects data";
+      endif;
+      rq[r].line[l].pend := NONE;
+      undefine rq[r].line[l].op;
+
+    case COMP_DBID_RESP:
+      if !(c.op = WRITE_BACK_FULL | c.op = WRITE_EVICT_FULL) then error "CompDBIDResp for a read"; endif;
+      assert !wb_net[r][l].valid;
+      wb_net[r][l].valid := true;
+      wb_net[r][l].state := c.state;
+      if c.state != I then
+        wb_net[r][l].value := c.value;
+        wb_net[r][l].poison := c.poison;
+      else
+        wb_net[r][l].poison := false;
+      endif;
+      ClearLine(rq[r].line[l]);
+    endswitch;
+  end;
+
+  rule "receive snoop"
+    rq[r].domain = IN_DOMAIN & snp_net[r][l].valid
+  ==>
+  var c: CacheLine; s: SnpMsg; wb_pending: boolean; t: Requester; fwd_grant: CacheState;
+  begin
+    c := rq[r].line[l];
+    s := snp_net[r][l];
+    ClearSnp(snp_net[r][l]);
+    assert !snp_rsp_net[r][l].valid "second snoop response in flight";
+    snp_rsp_net[r][l].valid := true;
+    snp_rsp_net[r][l].isolated := false;
+    snp_rsp_net[r][l].poison := false;
+    wb_pending := c.pend != NONE & (c.op = WRITE_BACK_FULL | c.op = WRITE_EVICT_FULL);
+
+    if c.state = I then
+      snp_rsp_net[r][l].op := SNP_RESP;
+      snp_rsp_net[r][l].state := I;
+
+    elsif wb_pending | s.op = SNP_UNIQUE | s.op = SNP_CLEAN_INVALID then
+      -- invalidate, return dirty data to home, never forward
+      snp_rsp_net[r][l].state := I;
+      if c.state = UD | c.state = SD then
+        snp_rsp_net[r][l].op := SNP_RESP_DATA;
+        snp_rsp_net[r][l].value := c.value;
+        snp_rsp_net[r][l].poison := c.poison;
+      else
+        snp_rsp_net[r][l].op := SNP_RESP;
+      endif;
+      rq[r].line[l].state := I;
+      undefine rq[r].line[l].value;
+      rq[r].line[l].poison := false;
+
+    else
+      -- forward the first beat now, the second later
+      t := s.fwd_to;
+      ClearSnpRsp(snp_rsp_net[r][l]);
+      if s.op = SNP_SHARED_FWD then
+        fwd_grant := SC;
+        if c.state = UD then rq[r].line[l].state := SD;
+        elsif c.state = UC then rq[r].line[l].state := SC;
+        endif;
+      else
+        if c.state = UD | c.state = SD then fwd_grant := UD; else fwd_grant := UC; endif;
+        rq[r].line[l].state := I;
+        undefine rq[r].line[l].value;
+        rq[r].line[l].poison := false;
+      endif;
+      assert !rsp_net[t][l].valid "forwarded data meets another response";
+      rsp_net[t][l].valid := true;
+      rsp_net[t][l].op := COMP_DATA;
+      rsp_net[t][l].grant := fwd_grant;
+      rsp_net[t][l].value := c.value;
+      rsp_net[t][l].poison := c.poison;
+      rsp_net[t][l].beats := 1;
+      rsp_net[t][l].comp_ack := true;
+      rq[r].fwd[l].valid := true;
+      rq[r].fwd[l].target := t;
+      rq[r].fwd[l].home_state := rq[r].line[l].state;
+    endif;
+  end;
+
+  rule "second forwarded beat"
+    rq[r].domain = IN_DOMAIN & rq[r].fwd[l].valid
+  ==>
+  var t: Requester;
+  begin
+    t := rq[r].fwd[l].target;
+    assert rsp_net[t][l].valid & rsp_net[t][l].beats = 1;
+    rsp_net[t][l].beats := 2;
+    assert !snp_rsp_net[r][l].valid;
+    snp_rsp_net[r][l].valid := true;
+    snp_rsp_net[r][l].op := SNP_RESP_FWDED;
+    snp_rsp_net[r][l].state := rq[r].fwd[l].home_state;
+    snp_rsp_net[r][l].poison := false;
+    snp_rsp_net[r][l].isolated := false;
+    ClearFwd(rq[r].fwd[l]);
+  end;
+
+  -- PROXY FOR A CLUSTER OUTSIDE THE DOMAIN
+
+  rule "proxy snoop"
+    rq[r].domain != IN_DOMAIN & snp_net[r][l].valid
+  ==>
+  begin
+    ClearSnp(snp_net[r][l]);
+    assert !snp_rsp_net[r][l].valid;
+    snp_rsp_net[r][l].valid := true;
+    snp_rsp_net[r][l].op := SNP_RESP;
+    snp_rsp_net[r][l].state := I;
+    snp_rsp_net[r][l].poison := false;
+    snp_rsp_net[r][l].isolated := rq[r].domain = ISOLATED;
+  end;
+
+  rule "proxy response"
+    rq[r].domain = ISOLATED & rsp_net[r][l].valid &
+    !(rsp_net[r][l].op = COMP_DATA & rsp_net[r][l].beats < 2)
+  ==>
+  var m: RspMsg;
+  begin
+    m := rsp_net[r][l];
+    ClearRsp(rsp_net[r][l]);
+    if m.op = COMP_DBID_RESP then
+      assert !wb_net[r][l].valid;
+      wb_net[r][l].valid := true;
+      wb_net[r][l].state := UD;
+      wb_net[r][l].value := 0;
+      wb_net[r][l].poison := true;
+    elsif m.comp_ack then
+      TakeCompAck(r, l);
+    endif;
+  end;
+
+  -- the forward was cut after its first beat
+  rule "proxy second forwarded beat"
+    rq[r].domain = ISOLATED & rq[r].fwd[l].valid
+  ==>
+  var t: Requester;
+  begin
+    t := rq[r].fwd[l].target;
+    if FIX_PROXY_FWD_BEATS then
+      assert rsp_net[t][l].valid & rsp_net[t][l].beats = 1;
+      rsp_net[t][l].beats := 2;
+      rsp_net[t][l].poison := true;
+      undefine rsp_net[t][l].value;
+      rsp_net[t][l].value := 0;
+      assert !snp_rsp_net[r][l].valid;
+      snp_rsp_net[r][l].valid := true;
+      snp_rsp_net[r][l].op := SNP_RESP_FWDED;
+      snp_rsp_net[r][l].state := I;
+    else
+      assert !snp_rsp_net[r][l].valid;
+      snp_rsp_net[r][l].valid := true;
+      snp_rsp_net[r][l].op := SNP_RESP;
+      snp_rsp_net[r][l].state := I;
+    endif;
+    snp_rsp_net[r][l].poison := false;
+    snp_rsp_net[r][l].isolated := true;
+    ClearFwd(rq[r].fwd[l]);
+  end;
+
+  -- HOME REQUEST INGRESS
+
+  rule "home takes request"
+    req_net[r][l].valid
+  ==>
+  var m: ReqMsg; found: boolean; chosen: Entry; behind: boolean;
+  begin
+    m := req_net[r][l];
+    ClearReq(req_net[r][l]);
+    found := false;
+    for e: Entry do
+      if !found & ((m.allow_retry & entry[e].state = E_FREE) |
+                   (!m.allow_retry & entry[e].state = E_RESERVED & entry[e].req = r)) then
+        found := true;
+        chosen := e;
+      endif;
+    endfor;
+    if !found then
+      if !m.allow_retry then error "resent request finds no reserved entry"; endif;
+      SendRsp(r, l, RETRY_ACK, I, 0, false, false);
+      QueueRetried(r);
+    else
+      behind := false;
+      for f: Entry do
+        if entry[f].state = E_SLEEP & entry[f].line = l then behind := true; endif;
+      endfor;
+      ClearEntry(chosen);
+      entry[chosen].state := E_SLEEP;
+      entry[chosen].req := r;
+      entry[chosen].line := l;
+      entry[chosen].op := m.op;
+      entry[chosen].behind := behind;
+      if CanDecide(chosen) then Decide(chosen); RetireDone(); endif;
+    endif;
+  end;
+
+  rule "home takes write data"
+    wb_net[r][l].valid
+  ==>
+  var m: WbDataMsg; done: boolean;
+  begin
+    m := wb_net[r][l];
+    ClearWb(wb_net[r][l]);
+    done := false;
+    for e: Entry do
+      if entry[e].state = E_ACTIVE & entry[e].line = l & entry[e].req = r & entry[e].data_wait then
+        entry[e].data_wait := false;
+        done := true;
+        -- a CopyBack counts only while the filter still shows its sender
+        if m.state != I & (FilterHolds(l, r) | !FIX_COPYBACK_PRESENCE) then
+          assert ValueOk(l, m.value, m.poison) "CopyBack carries stale data";
+          if m.state = UD | m.state = SD | m.poison then
+            HomeWriteDirty(l, m.value, m.poison);
+          elsif !cache[l].valid then
+            cache[l].valid := true; cache[l].dirty := false;
+            cache[l].value := m.value; cache[l].poison := false;
+          endif;
+        endif;
+        if FilterHolds(l, r) then FilterDrop(r); endif;
+      endif;
+    endfor;
+    if !done then error "write data with no transaction"; endif;
+    RetireDone();
+  end;
+
+  rule "home takes snoop response"
+    snp_rsp_net[r][l].valid
+  ==>
+  var m: SnpRspMsg; done: boolean;
+  begin
+    m := snp_rsp_net[r][l];
+    ClearSnpRsp(snp_rsp_net[r][l]);
+    done := false;
+    for e: Entry do
+      if !done & entry[e].state = E_ACTIVE & entry[e].has_victim & entry[e].victim = l &
+         entry[e].victim_wait[r] then
+        -- back-invalidation
+        done := true;
+        entry[e].victim_wait[r] := false;
+        if m.op = SNP_RESP_DATA then HomeWriteDirty(l, m.value, m.poison); endif;
+        if m.isolated & entry[e].victim_owned & entry[e].victim_owner = r then
+          HomePoison(l);
+        endif;
+        if !VictimWaiting(e) then
+          entry[e].has_victim := false;
+          undefine entry[e].victim;
+          undefine entry[e].victim_owner;
+        endif;
+      elsif !done & entry[e].state = E_ACTIVE & entry[e].line = l & entry[e].snoop_wait[r] then
+        done := true;
+        entry[e].snoop_wait[r] := false;
+        if m.op = SNP_RESP_DATA then HomeWriteDirty(l, m.value, m.poison); endif;
+        if m.isolated & FilterOwner(l, r) then
+          entry[e].lost_owner := true;
+          if FIX_ISOLATED_OWNER_POISON then HomePoison(l); endif;
+        endif;
+        if FilterHolds(l, r) then
+          if m.state = I then
+            FilterDrop(r);
+            if !filter.valid then FilterSet(l, F_SHARED); endif;
+          elsif m.state = SD then
+            filter.state := F_DIRTY_SHARED; filter.owner := r;
+          elsif m.state = SC & filter.state != F_SHARED & filter.owner = r then
+            filter.state := F_SHARED; undefine filter.owner;
+          endif;
+        endif;
+        if m.op = SNP_RESP_FWDED & r = entry[e].fwd_owner & entry[e].fwd = FWD_SENT then
+          entry[e].fwd := FWD_NONE;
+          entry[e].comp_sent := true;
+          if entry[e].op = READ_UNIQUE then
+            ClearFilter(); FilterSet(l, F_UNIQUE);
+            filter.present[entry[e].req] := true; filter.owner := entry[e].req;
+          endif;
+        endif;
+        if !Waiting(e) then FinishSnoops(e); endif;
+      endif;
+    endfor;
+    if !done then error "snoop response with no snoop"; endif;
+    RetireDone();
+  end;
+
+endruleset;
+
+ruleset r: Requester do
+  rule "orderly domain exit"
+    DOMAIN_EXIT & rq[r].domain = IN_DOMAIN & rq[r].credits = 0 &
+    forall l: Line do
+      rq[r].line[l].state = I & rq[r].line[l].pend = NONE & !rq[r].fwd[l].valid &
+      !snp_net[r][l].valid & !rsp_net[r][l].valid & !req_net[r][l].valid
+    endforall
+  ==>
+  begin
+    rq[r].domain := OUT_OF_DOMAIN;
+  end;
+
+  rule "domain entry"
+    rq[r].domain = OUT_OF_DOMAIN
+  ==>
+  begin
+    rq[r].domain := IN_DOMAIN;
+  end;
+
+  -- the cluster goes silent and its port takes over
+  rule "isolate"
+    ISOLATION & rq[r].domain = IN_DOMAIN & isolations = 0
+  ==>
+  var found: boolean;
+  begin
+    isolations := 1;
+    rq[r].domain := ISOLATED;
+    for l: Line do
+      if rq[r].line[l].state != I | rq[r].line[l].pend != NONE | rq[r].fwd[l].valid |
+         FilterOwner(l, r) |
+         exists e: Entry do
+           entry[e].state = E_ACTIVE & entry[e].has_victim & entry[e].victim = l &
+           entry[e].victim_owned & entry[e].victim_owner = r
+         endexists then
+        lost[l] := true;
+      endif;
+      ClearLine(rq[r].line[l]);
+    endfor;
+    -- unused grants go back with PCrdReturn
+    while rq[r].credits > 0 do
+      rq[r].credits := rq[r].credits - 1;
+      found := false;
+      for e: Entry do
+        if !found & entry[e].state = E_RESERVED & entry[e].req = r then
+          found := true;
+          GrantNext(e);
+        endif;
+      endfor;
+      assert found "PCrdReturn with no reserved entry";
+    endwhile;
+  end;
+endruleset;
+
+-- HOME PASSES
+
+ruleset e: Entry do
+  rule "home decision pass"
+    CanDecide(e)
+  ==>
+  begin
+    Decide(e);
+    RetireDone();
+  end;
+
+endruleset;
+
+-- filter purge after isolation, set by set while no entry maps to it
+ruleset r: Requester do
+  rule "filter purge"
+    rq[r].domain = ISOLATED & filter.valid & filter.present[r] &
+    forall e: Entry do entry[e].state != E_ACTIVE & entry[e].state != E_SLEEP endforall
+  ==>
+  var l: Line;
+  begin
+    l := filter.tag;
+    if FilterOwner(l, r) then HomePoison(l); endif;
+    FilterDrop(r);
+  end;
+endruleset;
+
+-- PROPERTIES
+
+invariant "one unique holder per line"
+  forall l: Line do
+    forall r: Requester do
+      (rq[r].line[l].state = UC | rq[r].line[l].state = UD) ->
+      forall q: Requester do q != r -> rq[q].line[l].state = I endforall
+    endforall
+  endforall;
+
+invariant "one dirty owner per line"
+  forall l: Line do
+    forall r: Requester do
+      (rq[r].line[l].state = SD | rq[r].line[l].state = UD) ->
+      forall q: Requester do q != r -> (rq[q].line[l].state != SD & rq[q].line[l].state != UD) endforall
+    endforall
+  endforall;
+
+invariant "filter presence covers every holder"
+  forall l: Line do
+    forall r: Requester do
+      (rq[r].line[l].state != I |
+       (rsp_net[r][l].valid & rsp_net[r][l].op = COMP_DATA)) ->
+      (FilterHolds(l, r) |
+       exists e: Entry do
+         entry[e].state = E_ACTIVE & entry[e].has_victim & entry[e].victim = l &
+         entry[e].victim_wait[r]
+       endexists)
+    endforall
+  endforall;
+
+invariant "every copy holds the last written value or poison"
+  forall l: Line do
+    forall r: Requester do
+      rq[r].line[l].state != I -> ValueOk(l, rq[r].line[l].value, rq[r].line[l].poison)
+    endforall
+  endforall;
+
+invariant "filter unique state names one holder outside a transaction"
+  filter.valid & filter.state = F_UNIQUE ->
+    (filter.present[filter.owner] &
+     (PresentCount() = 1 | LineActive(filter.tag)));
+
+liveness "every request completes"
+  forall r: Requester do
+    forall l: Line do
+      (rq[r].line[l].pend = NONE | rq[r].domain = ISOLATED) &
+      !req_net[r][l].valid & !rsp_net[r][l].valid
+    endforall
+  endforall &
+  forall e: Entry do entry[e].state = E_FREE endforall;
