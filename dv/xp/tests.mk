@@ -36,3 +36,9 @@ $(XP_BUILD)/%.vl.result: xp-force
 		dv/bin/verdict.sh $$? $(XP_BUILD)/$*.vl.log "$* verilator" > $@
 
 xp-force:
+
+# The crosspoint testbench alone in the simulator, for the crosspoint's mutants.
+.PHONY: test-xp-unit
+
+test-xp-unit: $(XP_BUILD)/tb_xp.sim.result
+	@dv/bin/summary.sh $^
