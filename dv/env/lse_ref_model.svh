@@ -1,0 +1,706 @@
+// LINE VIEW
+// An epoch is a stretch of time in which the line may hold any of its values.
+class lse_line_epoch;
+  longint unsigned start;
+  dv_data_t values[$];
+endclass
+
+class lse_pending_write;
+  int cluster;
+  int unsigned txn_id;
+  dv_data_t data;
+  dv_mask_t mask;
+  longint unsigned issue;
+endclass
+
+class lse_line_view;
+  dv_line_t line;
+  lse_line_epoch epochs[$];
+  lse_pending_write pending[$];
+  dv_data_t history[$];  // every value the line may have held, for memory write checks
+  dv_poison_t poison_possible;
+  bit error_possible;
+  longint unsigned last_change;
+  cl_state_e state[MaxClusters];
+
+  function new(dv_line_t line, dv_data_t value);
+    lse_line_epoch first = new();
+    this.line   = line;
+    first.start = 0;
+    first.values.push_back(value);
+    epochs.push_back(first);
+    history.push_back(value);
+    poison_possible = '0;
+    error_possible = 0;
+    last_change = 0;
+    foreach (state[i]) state[i] = CL_I;
+  endfunction
+
+  function dv_data_t newest();
+    return epochs[$].values[0];
+  endfunction
+
+  function void add_history(dv_data_t value);
+    foreach (history[i]) if (history[i] == value) return;
+    history.push_back(value);
+  endfunction
+
+  function void set_values(dv_data_t values[$]);
+    lse_line_epoch epoch = new();
+    epoch.start = dv_cycle;
+    foreach (values[i]) begin
+      bit seen = 0;
+      foreach (epoch.values[j]) if (epoch.values[j] == values[i]) seen = 1;
+      if (!seen) epoch.values.push_back(values[i]);
+      add_history(values[i]);
+    end
+    epochs.push_back(epoch);
+    last_change = dv_cycle;
+  endfunction
+
+  // values a read that was issued at the given cycle may legally return now
+  function void legal_values(longint unsigned issue, ref dv_data_t values[$]);
+    values.delete();
+    for (int e = 0; e < epochs.size(); e++) begin
+      if (e + 1 < epochs.size() && epochs[e+1].start <= issue) continue;
+      foreach (epochs[e].values[v]) begin
+        values.push_back(epochs[e].values[v]);
+        foreach (pending[p])
+        values.push_back(merge_bytes(epochs[e].values[v], pending[p].data, pending[p].mask));
+      end
+    end
+  endfunction
+
+  function void prune(longint unsigned oldest_issue);
+    while (epochs.size() > 1 && epochs[1].start <= oldest_issue) void'(epochs.pop_front());
+  endfunction
+endclass
+
+// TRANSACTION RECORD
+class lse_txn_rec;
+  int cluster;
+  req_flit_t req;
+  longint unsigned issue;
+  bit awaiting_resend;
+  int unsigned retries;
+  int unsigned comps;
+  int unsigned dbids;
+  int unsigned receipts;
+  bit [1:0] beats;
+  resp_e data_resp;
+  resp_err_e data_err;
+  bit have_home;
+  node_id_t home;
+  bit data_sent;
+  bit comp_ack_owed;
+  bit comp_ack_sent;
+endclass
+
+// REFERENCE MODEL
+class lse_ref_model;
+  build_e build;
+  int unsigned clusters;
+  lse_line_view lines[dv_line_t];
+  lse_txn_rec txns[int unsigned];
+  int unsigned grants[int unsigned];  // PCrdGrants seen, by cluster, home and class
+  bit in_domain[MaxClusters];
+
+  // address windows answered with an error, by line
+  dv_line_t err_base[$];
+  dv_line_t err_limit[$];
+  resp_err_e err_kind[$];
+
+  int unsigned requests = 0;
+  int unsigned completed = 0;
+  int unsigned reads_checked = 0;
+  int unsigned retries_seen = 0;
+  longint unsigned read_latency_sum = 0;
+
+  function new(build_e build);
+    this.build = build;
+    clusters   = num_clusters(build);
+    foreach (in_domain[i]) in_domain[i] = 0;
+  endfunction
+
+  function int unsigned key(int cluster, int unsigned txn_id);
+    return (cluster << TxnIdWidth) | txn_id;
+  endfunction
+
+  function lse_line_view view(dv_line_t line);
+    if (!lines.exists(line)) lines[line] = new(line, dv_initial_line(line));
+    return lines[line];
+  endfunction
+
+  function void add_error_window(pa_t base, pa_t limit, resp_err_e kind);
+    err_base.push_back(pa_to_line(base));
+    err_limit.push_back(pa_to_line(limit));
+    err_kind.push_back(kind);
+  endfunction
+
+  function bit error_window(dv_line_t line, output resp_err_e kind);
+    foreach (err_base[i]) begin
+      if (line >= err_base[i] && line <= err_limit[i]) begin
+        kind = err_kind[i];
+        return 1;
+      end
+    end
+    kind = RESP_ERR_OK;
+    return 0;
+  endfunction
+
+  // fabric reset: caches and system cache are lost, memory keeps what it was written
+  function void restart(ref dv_data_t memory[dv_line_t]);
+    dv_line_t line;
+    txns.delete();
+    grants.delete();
+    foreach (in_domain[i]) in_domain[i] = 0;
+    if (lines.first(line)) begin
+      do begin
+        dv_data_t value = memory.exists(line) ? memory[line] : dv_initial_line(line);
+        dv_data_t values[$];
+        values.push_back(value);
+        lines[line].pending.delete();
+        lines[line].set_values(values);
+        lines[line].prune(dv_cycle);
+        foreach (lines[line].state[i]) lines[line].state[i] = CL_I;
+      end while (lines.next(
+          line
+      ));
+    end
+  endfunction
+
+  function longint unsigned oldest_issue();
+    longint unsigned oldest = dv_cycle;
+    foreach (txns[k]) if (txns[k].issue < oldest) oldest = txns[k].issue;
+    return oldest;
+  endfunction
+
+  // REQUESTS
+  function void observe_req(int cluster, req_flit_t flit);
+    int unsigned k = key(cluster, flit.txn_id);
+    lse_txn_rec  rec;
+    if (flit.opcode == REQ_LCRD_RETURN) return;
+    if (flit.opcode == REQ_PCRD_RETURN) return;
+    if (txns.exists(k)) begin
+      rec = txns[k];
+      if (!rec.awaiting_resend) begin
+        lse_report::fail($sformatf(
+                         "cluster %0d reused TxnID %0h while in flight", cluster, flit.txn_id));
+        return;
+      end
+      lse_report::check(flit.allow_retry == 0, $sformatf(
+                        "cluster %0d resend of TxnID %0h has AllowRetry set", cluster, flit.txn_id
+                        ));
+      rec.awaiting_resend = 0;
+      rec.req = flit;
+      return;
+    end
+    foreach (txns[j]) begin
+      if (txns[j].cluster == cluster && flit.opcode != REQ_DVM_OP &&
+          txns[j].req.opcode != REQ_DVM_OP &&
+          pa_to_line(
+              txns[j].req.addr
+          ) == pa_to_line(
+              flit.addr
+          ))
+        lse_report::fail(
+            $sformatf(
+            "testbench: cluster %0d has two requests to line %0h", cluster, pa_to_line(flit.addr)));
+    end
+    rec = new();
+    rec.cluster = cluster;
+    rec.req = flit;
+    rec.issue = dv_cycle;
+    rec.data_resp = RESP_I;
+    rec.data_err = RESP_ERR_OK;
+    txns[k] = rec;
+    requests++;
+  endfunction
+
+  // legal state of a completion for its request
+  function bit comp_state_ok(req_op_e op, resp_e resp);
+    case (op)
+      REQ_READ_SHARED: return resp inside {RESP_UC, RESP_UD_PD, RESP_SC, RESP_SD_PD};
+      REQ_READ_CLEAN: return resp inside {RESP_UC, RESP_SC};
+      REQ_READ_NOT_SHARED_DIRTY: return resp inside {RESP_UC, RESP_UD_PD, RESP_SC};
+      REQ_READ_UNIQUE: return resp inside {RESP_UC, RESP_UD_PD};
+      REQ_READ_ONCE, REQ_READ_NO_SNP: return resp inside {RESP_UC, RESP_I};
+      REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE: return resp == RESP_UC;
+      REQ_CLEAN_SHARED: return resp inside {RESP_I, RESP_SC, RESP_UC};
+      default: return resp == RESP_I;
+    endcase
+  endfunction
+
+  function bit err_ok(lse_txn_rec rec, resp_err_e err);
+    resp_err_e kind;
+    dv_line_t  line = pa_to_line(rec.req.addr);
+    if (rec.req.opcode != REQ_DVM_OP && error_window(line, kind)) return err == kind;
+    if (err == RESP_ERR_OK) return 1;
+    if (err == RESP_ERR_EXOK) return rec.req.excl;
+    if (err == RESP_ERR_DERR)
+      return lines.exists(line) && (view(line).error_possible || view(line).poison_possible != 0);
+    return 0;
+  endfunction
+
+  function lse_txn_rec find(int cluster, int unsigned txn_id, string what);
+    int unsigned k = key(cluster, txn_id);
+    if (!txns.exists(k)) begin
+      lse_report::fail(
+          $sformatf(
+          "cluster %0d got %s for TxnID %0h, which is not in flight", cluster, what, txn_id));
+      return null;
+    end
+    return txns[k];
+  endfunction
+
+  function void note_home(lse_txn_rec rec, node_id_t home, string what);
+    if (!rec.have_home) begin
+      rec.have_home = 1;
+      rec.home = home;
+    end else
+      lse_report::check(rec.home == home, $sformatf(
+                        "cluster %0d TxnID %0h: %s from %0h, earlier responses from %0h",
+                        rec.cluster,
+                        rec.req.txn_id,
+                        what,
+                        home,
+                        rec.home
+                        ));
+  endfunction
+
+  function void observe_rsp(int cluster, rsp_flit_t flit);
+    lse_txn_rec rec;
+    string what = flit.opcode.name();
+    lse_report::check(flit.tgt_id == cluster_node_id(build, cluster), $sformatf(
+                      "cluster %0d got %s with TgtID %0h", cluster, what, flit.tgt_id));
+    case (flit.opcode)
+      RSP_PCRD_GRANT: begin
+        int unsigned k = (cluster << 16) | (int'(flit.src_id) << 8) | flit.pcrd_type;
+        if (!grants.exists(k)) grants[k] = 0;
+        grants[k]++;
+        return;
+      end
+      RSP_RETRY_ACK: begin
+        rec = find(cluster, flit.txn_id, what);
+        if (rec == null) return;
+        lse_report::check(rec.req.allow_retry, $sformatf(
+                          "cluster %0d TxnID %0h retried without AllowRetry", cluster, flit.txn_id
+                          ));
+        lse_report::check(
+            rec.comps == 0 && rec.dbids == 0 && rec.beats == 0 && !rec.awaiting_resend, $sformatf(
+            "cluster %0d TxnID %0h RetryAck after other responses", cluster, flit.txn_id));
+        // a DVMOp is retried by kind (non-sync or Sync), everything else by class
+        if (rec.req.opcode != REQ_DVM_OP)
+          lse_report::check(flit.pcrd_type == rec.req.qos[3:2], $sformatf(
+                            "cluster %0d TxnID %0h RetryAck class %0d, request QoS %0h",
+                            cluster,
+                            flit.txn_id,
+                            flit.pcrd_type,
+                            rec.req.qos
+                            ));
+        else
+          lse_report::check(
+              flit.pcrd_type == (rec.req.addr[13:11] == 3'd4), $sformatf(
+              "cluster %0d TxnID %0h DVMOp RetryAck type %0d", cluster, flit.txn_id, flit.pcrd_type
+              ));
+        rec.awaiting_resend = 1;
+        rec.retries++;
+        retries_seen++;
+        return;
+      end
+      RSP_COMP, RSP_COMP_DBID_RESP, RSP_DBID_RESP, RSP_READ_RECEIPT: ;
+      default: begin
+        lse_report::fail($sformatf(
+                         "cluster %0d got %s, which a requester never receives", cluster, what));
+        return;
+      end
+    endcase
+    rec = find(cluster, flit.txn_id, what);
+    if (rec == null) return;
+    lse_report::check(
+        !rec.awaiting_resend, $sformatf(
+        "cluster %0d TxnID %0h: %s while waiting to resend", cluster, flit.txn_id, what));
+    note_home(rec, flit.src_id, what);
+    if (flit.opcode == RSP_READ_RECEIPT) begin
+      rec.receipts++;
+      lse_report::check(op_is_read(rec.req.opcode) && rec.receipts == 1, $sformatf(
+                        "cluster %0d TxnID %0h: unexpected ReadReceipt", cluster, flit.txn_id));
+      return;
+    end
+    if (flit.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP}) begin
+      rec.comps++;
+      lse_report::check(!op_has_comp_data(rec.req.opcode) && rec.comps == 1, $sformatf(
+                        "cluster %0d TxnID %0h %s: %s is not its completion",
+                        cluster,
+                        flit.txn_id,
+                        rec.req.opcode.name(),
+                        what
+                        ));
+      lse_report::check(comp_state_ok(rec.req.opcode, flit.resp), $sformatf(
+                        "cluster %0d TxnID %0h %s: %s with state %s",
+                        cluster,
+                        flit.txn_id,
+                        rec.req.opcode.name(),
+                        what,
+                        flit.resp.name()
+                        ));
+      lse_report::check(err_ok(rec, flit.resp_err), $sformatf(
+                        "cluster %0d TxnID %0h %s line %0h: %s with %s",
+                        cluster,
+                        flit.txn_id,
+                        rec.req.opcode.name(),
+                        pa_to_line(
+                            rec.req.addr
+                        ),
+                        what,
+                        flit.resp_err.name()
+                        ));
+      if (op_is_dataless(rec.req.opcode) && rec.req.exp_comp_ack) begin
+        lse_report::check(
+            flit.comp_ack_req, $sformatf(
+            "cluster %0d TxnID %0h: Comp without CompAck request", cluster, flit.txn_id));
+        rec.comp_ack_owed = 1;
+      end
+    end
+    if (flit.opcode inside {RSP_DBID_RESP, RSP_COMP_DBID_RESP}) begin
+      rec.dbids++;
+      lse_report::check((op_is_write(rec.req.opcode) || op_is_copyback(rec.req.opcode
+                        ) || op_is_atomic(rec.req.opcode
+                        ) || rec.req.opcode == REQ_DVM_OP) && rec.dbids == 1, $sformatf(
+                        "cluster %0d TxnID %0h %s: unexpected %s",
+                        cluster,
+                        flit.txn_id,
+                        rec.req.opcode.name(),
+                        what
+                        ));
+      lse_report::check(
+          flit.opcode == RSP_DBID_RESP || !op_is_atomic(rec.req.opcode
+          ) || rec.req.opcode == REQ_ATOMIC_STORE, $sformatf(
+          "cluster %0d TxnID %0h: CompDBIDResp for %s", cluster, flit.txn_id, rec.req.opcode.name()
+          ));
+      lse_report::check(flit.opcode == RSP_COMP_DBID_RESP || !op_is_copyback(rec.req.opcode),
+                        $sformatf(
+                        "cluster %0d TxnID %0h: DBIDResp for a copyback", cluster, flit.txn_id));
+    end
+    try_finish(rec);
+  endfunction
+
+  // a CompData beat; src is the home or the forwarding cluster
+  function void observe_dat(int cluster, dat_flit_t flit);
+    lse_txn_rec rec;
+    string what = flit.opcode.name();
+    lse_report::check(flit.tgt_id == cluster_node_id(build, cluster), $sformatf(
+                      "cluster %0d got %s with TgtID %0h", cluster, what, flit.tgt_id));
+    if (flit.opcode != DAT_COMP_DATA) begin
+      lse_report::fail($sformatf(
+                       "cluster %0d got %s, which a requester never receives", cluster, what));
+      return;
+    end
+    rec = find(cluster, flit.txn_id, what);
+    if (rec == null) return;
+    lse_report::check(
+        !rec.awaiting_resend, $sformatf(
+        "cluster %0d TxnID %0h: CompData while waiting to resend", cluster, flit.txn_id));
+    note_home(rec, flit.home_nid, what);
+    lse_report::check(op_has_comp_data(rec.req.opcode), $sformatf(
+                      "cluster %0d TxnID %0h %s: CompData is not its completion",
+                      cluster,
+                      flit.txn_id,
+                      rec.req.opcode.name()
+                      ));
+    lse_report::check(
+        !rec.beats[flit.data_id], $sformatf(
+        "cluster %0d TxnID %0h: CompData beat %0d twice", cluster, flit.txn_id, flit.data_id));
+    if (rec.beats != 0) begin
+      lse_report::check(
+          rec.data_resp == flit.resp, $sformatf(
+          "cluster %0d TxnID %0h: CompData beats disagree on state", cluster, flit.txn_id));
+    end else begin
+      lse_report::check(comp_state_ok(rec.req.opcode, flit.resp), $sformatf(
+                        "cluster %0d TxnID %0h %s line %0h: CompData with state %s",
+                        cluster,
+                        flit.txn_id,
+                        rec.req.opcode.name(),
+                        pa_to_line(
+                            rec.req.addr
+                        ),
+                        flit.resp.name()
+                        ));
+      lse_report::check(flit.comp_ack_req == rec.req.exp_comp_ack, $sformatf(
+                        "cluster %0d TxnID %0h: CompData CompAck request %0b",
+                        cluster,
+                        flit.txn_id,
+                        flit.comp_ack_req
+                        ));
+    end
+    lse_report::check(err_ok(rec, flit.resp_err), $sformatf(
+                      "cluster %0d TxnID %0h %s line %0h: CompData with %s",
+                      cluster,
+                      flit.txn_id,
+                      rec.req.opcode.name(),
+                      pa_to_line(
+                          rec.req.addr
+                      ),
+                      flit.resp_err.name()
+                      ));
+    rec.beats[flit.data_id] = 1;
+    rec.data_resp = flit.resp;
+    if (flit.resp_err != RESP_ERR_OK) rec.data_err = flit.resp_err;
+    rec.comp_ack_owed = rec.req.exp_comp_ack;
+    try_finish(rec);
+  endfunction
+
+  function void write_data_sent(int cluster, int unsigned txn_id, dv_data_t data, dv_mask_t mask);
+    lse_txn_rec rec = find(cluster, txn_id, "write data");
+    if (rec == null) return;
+    rec.data_sent = 1;
+    if (op_is_write(rec.req.opcode)) begin
+      lse_pending_write write = new();
+      write.cluster = cluster;
+      write.txn_id = txn_id;
+      write.data = data;
+      write.mask = mask;
+      write.issue = rec.issue;
+      view(pa_to_line(rec.req.addr)).pending.push_back(write);
+    end
+    try_finish(rec);
+  endfunction
+
+  function void comp_ack_sent(int cluster, int unsigned txn_id);
+    lse_txn_rec rec = find(cluster, txn_id, "CompAck");
+    if (rec == null) return;
+    rec.comp_ack_sent = 1;
+    try_finish(rec);
+  endfunction
+
+  function void try_finish(lse_txn_rec rec);
+    req_op_e op = rec.req.opcode;
+    bit done;
+    if (op_is_read(op)) done = rec.beats == 2'b11;
+    else if (op == REQ_ATOMIC_STORE || op_is_write(op) || op_is_copyback(op))
+      done = rec.comps == 1 && rec.dbids == 1 && rec.data_sent;
+    else if (op_is_atomic(op)) done = rec.dbids == 1 && rec.beats == 2'b11 && rec.data_sent;
+    else if (op == REQ_DVM_OP) done = rec.comps == 1 && (rec.dbids == 0 || rec.data_sent);
+    else done = rec.comps == 1;
+    if (!done) return;
+    if (rec.comp_ack_owed && !rec.comp_ack_sent) return;
+    if (op_is_write(op)) finish_write(rec);
+    txns.delete(key(rec.cluster, rec.req.txn_id));
+    completed++;
+    read_latency_sum += dv_cycle - rec.issue;
+  endfunction
+
+  function void finish_write(lse_txn_rec rec);
+    lse_line_view lv = view(pa_to_line(rec.req.addr));
+    dv_data_t values[$];
+    lse_pending_write write;
+    bit overlapped;
+    int index = -1;
+    resp_err_e kind;
+    foreach (lv.pending[i])
+    if (lv.pending[i].cluster == rec.cluster && lv.pending[i].txn_id == rec.req.txn_id) index = i;
+    if (index < 0) return;
+    write = lv.pending[index];
+    lv.pending.delete(index);
+    if (error_window(lv.line, kind)) return;
+
+    // Another write or store during this one's flight may be ordered on either
+    // side of it, so both outcomes stay legal.
+    overlapped = lv.pending.size() != 0 || lv.last_change > write.issue;
+    foreach (lv.epochs[$].values[v]) begin
+      values.push_back(merge_bytes(lv.epochs[$].values[v], write.data, write.mask));
+      if (overlapped) values.push_back(lv.epochs[$].values[v]);
+    end
+    lv.set_values(values);
+    lv.prune(oldest_issue());
+  endfunction
+
+  // DATA CHECKS
+  function void check_read(int cluster, dv_line_t line, dv_data_t data, dv_poison_t poison,
+                           longint unsigned issue, string what);
+    lse_line_view lv = view(line);
+    dv_data_t values[$];
+    dv_mask_t skip = poison_to_mask(poison);
+    dv_data_t newest;
+    bit match = 0;
+    resp_err_e kind;
+    if (error_window(line, kind)) begin
+      lse_report::check(data == '0, $sformatf(
+                        "cluster %0d %s line %0h: error response with data", cluster, what, line));
+      return;
+    end
+    lse_report::check((poison & ~lv.poison_possible) == 0, $sformatf(
+                      "cluster %0d %s line %0h: poison %02h, none possible here (%02h)",
+                      cluster,
+                      what,
+                      line,
+                      poison,
+                      lv.poison_possible
+                      ));
+    lv.legal_values(issue, values);
+    foreach (values[i]) if (equal_outside(values[i], data, skip)) match = 1;
+    reads_checked++;
+    newest = lv.newest();
+    lse_report::check(match, $sformatf(
+                      "cluster %0d %s line %0h: data %0h is none of %0d legal values (newest %0h)",
+                      cluster,
+                      what,
+                      line,
+                      data[63:0],
+                      values.size(),
+                      newest[63:0]
+                      ));
+  endfunction
+
+  function void store(int cluster, dv_line_t line, dv_data_t value);
+    lse_line_view lv = view(line);
+    dv_data_t values[$];
+    lse_report::check(is_unique(lv.state[cluster]), $sformatf(
+                      "testbench: cluster %0d stores to line %0h in %s",
+                      cluster,
+                      line,
+                      state_name(
+                          lv.state[cluster]
+                      )
+                      ));
+    values.push_back(value);
+    lv.set_values(values);
+    lv.prune(oldest_issue());
+  endfunction
+
+  // STATES
+  function void set_state(int cluster, dv_line_t line, cl_state_e state);
+    lse_line_view lv = view(line);
+    int dirty = 0;
+    lv.state[cluster] = state;
+    for (int other = 0; other < clusters; other++) begin
+      if (other == cluster) continue;
+      if (is_unique(state))
+        lse_report::check(lv.state[other] == CL_I, $sformatf(
+                          "line %0h: cluster %0d takes %s while cluster %0d holds %s",
+                          line,
+                          cluster,
+                          state_name(
+                              state
+                          ),
+                          other,
+                          state_name(
+                              lv.state[other]
+                          )
+                          ));
+      else if (state != CL_I)
+        lse_report::check(!is_unique(lv.state[other]), $sformatf(
+                          "line %0h: cluster %0d takes %s while cluster %0d holds %s",
+                          line,
+                          cluster,
+                          state_name(
+                              state
+                          ),
+                          other,
+                          state_name(
+                              lv.state[other]
+                          )
+                          ));
+    end
+    for (int c = 0; c < clusters; c++) if (is_dirty(lv.state[c])) dirty++;
+    lse_report::check(dirty <= 1, $sformatf("line %0h: %0d dirty holders", line, dirty));
+  endfunction
+
+  // a cluster reset alone loses its cache and its requests
+  function void cluster_reset(int cluster);
+    int unsigned open[$];
+    foreach (txns[k]) if (txns[k].cluster == cluster) open.push_back(k);
+    foreach (open[i]) txns.delete(open[i]);
+    // Lines it held unique must come back poisoned, or else with its last value.
+    foreach (lines[line]) begin
+      if (is_unique(lines[line].state[cluster])) lines[line].poison_possible = '1;
+      lines[line].state[cluster] = CL_I;
+    end
+    in_domain[cluster] = 0;
+  endfunction
+
+  function cl_state_e state_of(int cluster, dv_line_t line);
+    if (!lines.exists(line)) return CL_I;
+    return lines[line].state[cluster];
+  endfunction
+
+  // SNOOPS
+  function void observe_snoop(int cluster, snp_flit_t flit, int requester);
+    dv_line_t line = pa_to_line(flit.addr);
+    lse_report::check(in_domain[cluster], $sformatf(
+                      "cluster %0d out of the domain got %s", cluster, flit.opcode.name()));
+    if (flit.opcode == SNP_DVM_OP) return;
+    lse_report::check(flit.addr[5:0] == 0, $sformatf(
+                      "cluster %0d got %s with address %0h not line aligned",
+                      cluster,
+                      flit.opcode.name(),
+                      flit.addr
+                      ));
+    if (flit.opcode inside {SNP_UNIQUE_FWD, SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_ONCE_FWD,
+                            SNP_NOT_SHARED_DIRTY_FWD}) begin
+      lse_report::check(
+          requester >= 0 && requester != cluster, $sformatf(
+          "cluster %0d got %s forwarding to node %0h", cluster, flit.opcode.name(), flit.fwd_nid));
+      if (flit.opcode == SNP_UNIQUE_FWD && lines.exists(line)) begin
+        for (int other = 0; other < clusters; other++)
+        if (other != cluster && other != requester)
+          lse_report::check(lines[line].state[other] == CL_I, $sformatf(
+                            "line %0h: SnpUniqueFwd to cluster %0d while cluster %0d holds %s",
+                            line,
+                            cluster,
+                            other,
+                            state_name(
+                                lines[line].state[other]
+                            )
+                            ));
+      end
+    end
+  endfunction
+
+  // MEMORY
+  function void note_mem_write(dv_line_t line, dv_data_t data, dv_mask_t strobes,
+                               dv_poison_t poison);
+    lse_line_view lv = view(line);
+    dv_mask_t skip = ~strobes | poison_to_mask(poison);
+    bit match = 0;
+    resp_err_e kind;
+    if (error_window(line, kind)) return;
+    foreach (lv.history[i]) if (equal_outside(lv.history[i], data, skip)) match = 1;
+    lse_report::check(match, $sformatf(
+                      "memory write of line %0h carries a value the line never held", line));
+  endfunction
+
+  function void note_mem_poison(dv_line_t line, dv_poison_t poison);
+    lse_line_view lv = view(line);
+    lv.poison_possible |= poison;
+  endfunction
+
+  function void note_mem_write_failed(dv_line_t line);
+    lse_line_view lv = view(line);
+    lv.error_possible  = 1;
+    lv.poison_possible = '1;
+  endfunction
+
+  // END OF TEST
+  function void final_check(bit expect_idle);
+    int shown = 0;
+    if (!expect_idle) return;
+    lse_report::check(txns.size() == 0, $sformatf("%0d requests never completed", txns.size()));
+    foreach (txns[k]) begin
+      if (shown++ < 8)
+        lse_report::info($sformatf(
+                         "  open: cluster %0d TxnID %0h %s line %0h since %0d comps %0d dbids %0d beats %b",
+                         txns[k].cluster,
+                         txns[k].req.txn_id,
+                         txns[k].req.opcode.name(),
+                         pa_to_line(
+                             txns[k].req.addr
+                         ),
+                         txns[k].issue,
+                         txns[k].comps,
+                         txns[k].dbids,
+                         txns[k].beats
+                         ));
+    end
+  endfunction
+endclass

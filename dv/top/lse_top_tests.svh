@@ -1,0 +1,900 @@
+// Test bodies of tb, included inside the module.
+
+// ADDRESSES
+// Cacheable lines used by the tests, and a window that no region or hash
+// group maps, so it goes to the misc node.
+localparam pa_t MemBase = 48'h0000_0010_0000;
+localparam pa_t UnmappedBase = 48'h8000_0000_0000;
+localparam pa_t UnmappedLimit = 48'h8000_000f_ffff;
+
+// DVMOp payload in address bits [13:11]: 4 is a Sync, 0 a TLB invalidate
+localparam dv_line_t DvmSyncLine = dv_line_t'(4) << 5;
+
+function automatic dv_line_t mem_line(int unsigned index);
+  return pa_to_line(MemBase) + dv_line_t'(index);
+endfunction
+
+// ENVIRONMENT
+function automatic void build_env();
+  ref_model = new(Build);
+  ref_model.add_error_window(UnmappedBase, UnmappedLimit, RESP_ERR_NDERR);
+  for (int i = 0; i < Clusters; i++) cluster[i] = new(i, Build, cl_vif[i], ref_model, seed);
+  for (int i = 0; i < MemPorts; i++)
+  mem[i] = new($sformatf("memory port %0d", i), mem_vif[i], ref_model, seed + 64'(i));
+  per = new("peripheral port", per_if, null, seed + 99);
+  per.line_role = 0;
+  apb = new(apb_if);
+endfunction
+
+task automatic start_models();
+  apb.drive_idle();
+  for (int i = 0; i < Clusters; i++) begin
+    automatic int index = i;
+    fork
+      cluster[index].run();
+    join_none
+  end
+  for (int i = 0; i < MemPorts; i++) begin
+    automatic int index = i;
+    fork
+      mem[index].run();
+    join_none
+  end
+  fork
+    per.run();
+  join_none
+endtask
+
+// Holds the fabric and every agent in reset, then waits for noc_ready.
+task automatic fabric_reset(int unsigned cycles = 16, int unsigned ready_timeout = 6000);
+  longint unsigned released;
+  rst_n <= 1'b0;
+  hold_models();
+  repeat (cycles) @(posedge clk);
+  rst_n <= 1'b1;
+  release_models();
+  released = dv_cycle;
+  while (noc_ready !== 1'b1 && dv_cycle - released < ready_timeout) @(posedge clk);
+  lse_report::check(noc_ready === 1'b1, $sformatf(
+                    "noc_ready did not rise within %0d cycles of reset", ready_timeout));
+  lse_report::info($sformatf("noc_ready %0d cycles after reset release", dv_cycle - released));
+endtask
+
+// Agents are reset with the fabric.
+function automatic void hold_models();
+  for (int i = 0; i < Clusters; i++) begin
+    cluster[i].rst_n = 0;
+    cluster[i].reset_state();
+  end
+  for (int i = 0; i < MemPorts; i++) begin
+    mem[i].active = 0;
+    mem[i].reset();
+  end
+  per.active = 0;
+  per.reset();
+endfunction
+
+function automatic void release_models();
+  for (int i = 0; i < Clusters; i++) cluster[i].rst_n = 1;
+  for (int i = 0; i < MemPorts; i++) mem[i].active = 1;
+  per.active = 1;
+endfunction
+
+task automatic bring_up(bit [15:0] which = '1, bit domain = 1);
+  for (int i = 0; i < Clusters; i++) begin
+    automatic int index = i;
+    if (!which[index]) continue;
+    fork
+      begin
+        cluster[index].link_up();
+        if (domain) cluster[index].enter_domain();
+      end
+    join_none
+  end
+  wait fork;
+endtask
+
+task automatic wait_idle(int unsigned timeout = 100000);
+  longint unsigned deadline = dv_cycle + timeout;
+  bit busy = 1;
+  while (busy && dv_cycle < deadline) begin
+    @(posedge clk);
+    busy = 0;
+    for (int i = 0; i < Clusters; i++) if (!cluster[i].idle()) busy = 1;
+  end
+  lse_report::check(!busy, "clusters still busy at the end of the test");
+endtask
+
+task automatic run_random_all(int unsigned count, bit [15:0] which = '1,
+                              int unsigned timeout = 300000);
+  for (int i = 0; i < Clusters; i++) begin
+    automatic int index = i;
+    if (!which[index]) continue;
+    fork
+      cluster[index].run_random(count, timeout);
+    join_none
+  end
+  wait fork;
+endtask
+
+function automatic void shared_pool(int unsigned lines, int unsigned first = 0);
+  for (int i = 0; i < Clusters; i++) begin
+    cluster[i].line_pool.delete();
+    for (int l = 0; l < lines; l++) cluster[i].line_pool.push_back(mem_line(first + l));
+  end
+endfunction
+
+function automatic void check_traffic(int unsigned min_requests);
+  int unsigned issued = 0;
+  int unsigned finished = 0;
+  for (int i = 0; i < Clusters; i++) begin
+    issued += cluster[i].issued;
+    finished += cluster[i].finished;
+  end
+  lse_report::check(issued >= min_requests, $sformatf(
+                    "only %0d requests issued, at least %0d expected", issued, min_requests));
+  lse_report::check(finished == issued, $sformatf("%0d of %0d requests completed", finished, issued
+                    ));
+  lse_report::info($sformatf(
+                   "%0d requests, %0d retried, %0d reads checked, %0d snoops",
+                   issued,
+                   ref_model.retries_seen,
+                   ref_model.reads_checked,
+                   total_snoops()
+                   ));
+endfunction
+
+function automatic int unsigned total_snoops();
+  int unsigned count = 0;
+  for (int i = 0; i < Clusters; i++) count += cluster[i].snoops;
+  return count;
+endfunction
+
+// one request from one cluster, waited for
+task automatic do_req(int c, req_op_e op, dv_line_t line, output lse_cl_txn txn,
+                      input int unsigned timeout = 20000);
+  longint unsigned deadline = dv_cycle + timeout;
+  txn = cluster[c].start(op, line);
+  while (!txn.done && dv_cycle < deadline) @(posedge clk);
+  lse_report::check(txn.done, $sformatf(
+                    "cluster %0d %s line %0h did not complete", c, op.name(), line));
+  // A lost request leaves its line busy, so the rest of a directed test would
+  // only repeat the failure.
+  if (!txn.done) end_of_test();
+endtask
+
+// DISCOVERY
+// device kind and node ID expected behind each page, from the placement functions
+function automatic void expected_children(logic [7:0] page, ref logic [7:0] children[$]);
+  children.delete();
+  if (page == CfgRootPage) begin
+    for (int xp = 0; xp < num_xps(Build); xp++) children.push_back(xp_page(xp));
+    return;
+  end
+  if (page >= CfgXpPageBase && page < CfgXpPageBase + num_xps(Build)) begin
+    int unsigned xp = page - CfgXpPageBase;
+    for (int port = 0; port < dev_ports(Build, xp); port++)
+    if (dev_type(Build, xp, port) != NODE_NONE)
+      children.push_back(dev_page(make_node_id(xp_x(Build, xp), xp_y(Build, xp), port)));
+  end
+endfunction
+
+task automatic walk_page(logic [7:0] page, node_type_e kind, node_id_t id, ref int unsigned pages);
+  logic [31:0] value;
+  bit slverr;
+  logic [7:0] expected[$];
+  logic [7:0] found[$];
+  apb.read(page, 'h000, value, slverr);
+  lse_report::check(!slverr, $sformatf("page %02h: NODE_INFO read got PSLVERR", page));
+  // The page description gives zero as the ID of a crosspoint, the crosspoint
+  // description its port 0 node ID, so either is taken until that is settled.
+  lse_report::check(
+      value[3:0] == kind && (value[14:8] == id || (kind == NODE_XP && value[14:8] == make_node_id(
+      xp_x(Build, page - CfgXpPageBase), xp_y(Build, page - CfgXpPageBase), 0))), $sformatf(
+      "page %02h: NODE_INFO %08h, expected type %0d node %02h", page, value, kind, id));
+  apb.read(page, 'h004, value, slverr);
+  expected_children(page, expected);
+  lse_report::check(!slverr && value[7:0] == expected.size(), $sformatf(
+                    "page %02h: CHILD_COUNT %0d, expected %0d", page, value[7:0], expected.size()));
+  for (int n = 0; n < value[7:0] && n < 30; n++) begin
+    logic [31:0] child;
+    apb.read(page, 'h008 + 4 * n, child, slverr);
+    found.push_back(child[7:0]);
+  end
+  if (value[7:0] < 30) begin
+    logic [31:0] beyond;
+    apb.read(page, 'h008 + 4 * value[7:0], beyond, slverr);
+    lse_report::check(beyond == 0, $sformatf(
+                      "page %02h: CHILD_PAGE past the count reads %08h", page, beyond));
+  end
+  foreach (expected[i]) begin
+    bit seen = 0;
+    foreach (found[j]) if (found[j] == expected[i]) seen = 1;
+    lse_report::check(seen, $sformatf("page %02h: child page %02h missing", page, expected[i]));
+  end
+  pages++;
+  foreach (found[j]) begin
+    logic [7:0] child = found[j];
+    if (page == CfgRootPage) walk_page(child, NODE_XP, '0, pages);
+    else begin
+      node_id_t child_id = {child[5:0], 1'b0};
+      node_type_e child_kind = dev_type(
+          Build, child_id[4:3] * mesh_dim(Build) + child_id[6:5], child_id[2:1]
+      );
+      walk_page(child, child_kind, child_id, pages);
+    end
+  end
+endtask
+
+// TEST LIST
+task automatic run_test(string name);
+  case (name)
+    "startup": test_startup();
+    "discovery": test_discovery();
+    "unmapped": test_unmapped();
+    "link": test_link();
+    "domain": test_domain();
+    "coherent": test_coherent();
+    "sharing": test_sharing();
+    "evict_wb": test_evict_wb();
+    "random": test_random();
+    "retry": test_retry();
+    "backpressure": test_backpressure();
+    "reset_mid": test_reset_mid();
+    "random_init": test_random_init();
+    "snoop_wb_race": test_snoop_wb_race();
+    "backinv_race": test_backinv_race();
+    "retry_leave": test_retry_leave();
+    "ce_victim": test_ce_victim();
+    "dvm_sync": test_dvm_sync();
+    "latency": test_latency();
+    "throughput": test_throughput();
+    "mem_errors": test_mem_errors();
+    default: lse_report::fail($sformatf("no test named %s", name));
+  endcase
+endtask
+
+bit expect_idle_at_end = 1;
+
+function automatic void end_of_test();
+  ref_model.final_check(expect_idle_at_end);
+  lse_report::final_line();
+  if (lse_report::failed != 0) $fatal(1);
+  $finish;
+endfunction
+
+// START-UP
+// An APB access is started before noc_ready and must wait for it, and a
+// second one is presented in the first cycle after noc_ready.
+task automatic test_startup();
+  logic [31:0] value;
+  bit slverr;
+  bit early_done = 0;
+  longint unsigned early_end;
+  rst_n <= 1'b0;
+  repeat (16) @(posedge clk);
+  rst_n <= 1'b1;
+  release_models();
+  repeat (8) @(posedge clk);
+  for (int i = 0; i < Clusters; i++) begin
+    cluster[i].up_req   = 1;
+    cluster[i].up_state = LINK_ACTIVATE;
+  end
+  fork
+    begin
+      apb.read(CfgRootPage, 'h000, value, slverr);
+      early_done = 1;
+      early_end  = dv_cycle;
+      lse_report::check(!slverr && value[3:0] == NODE_ROOT, $sformatf(
+                        "root NODE_INFO read during start-up gave %08h", value));
+    end
+  join_none
+  while (noc_ready !== 1'b1 && dv_cycle < 8000) @(posedge clk);
+  lse_report::check(noc_ready === 1'b1, "noc_ready did not rise within 8000 cycles");
+  lse_report::info($sformatf("noc_ready at cycle %0d", dv_cycle));
+  wait fork;
+  lse_report::check(early_done && early_end >= ready_cycle,
+                    "APB access started before noc_ready completed before it");
+
+  // first cycle after noc_ready
+  fabric_reset();
+  apb.read(CfgRootPage, 'h000, value, slverr);
+  lse_report::check(
+      !slverr && value[3:0] == NODE_ROOT && apb.last_wait < 200, $sformatf(
+      "APB access in the first cycle after noc_ready: %08h, %0d cycles", value, apb.last_wait));
+  for (int i = 0; i < Clusters; i++) begin
+    automatic int index = i;
+    fork
+      cluster[index].link_up(200);
+    join_none
+  end
+  wait fork;
+  for (int i = 0; i < Clusters; i++)
+    lse_report::check(
+        cluster[i].up_credits[ChReq] != 0 && cluster[i].up_credits[ChRsp] != 0 &&
+                      cluster[i].up_credits[ChDat] != 0,
+        $sformatf("cluster %0d holds no credit on some channel after activation", i));
+endtask
+
+task automatic test_discovery();
+  int unsigned pages = 0;
+  logic [31:0] value;
+  bit slverr;
+  fabric_reset();
+  walk_page(CfgRootPage, NODE_ROOT, '0, pages);
+  lse_report::info($sformatf("discovery walked %0d pages", pages));
+  lse_report::check(pages == 1 + num_xps(Build) + count_devices(), $sformatf(
+                    "walked %0d pages", pages));
+  apb.read(8'h3f, 'h000, value, slverr);
+  lse_report::check(slverr, "read of a page nobody owns gave no PSLVERR");
+  apb.read(dev_page(misc_node_id(Build)), 'h100 + 4 * 200, value, slverr);
+  lse_report::check(!slverr, "unimplemented unit offset gave PSLVERR");
+endtask
+
+function automatic int unsigned count_devices();
+  int unsigned count = 0;
+  for (int xp = 0; xp < num_xps(Build); xp++)
+  for (int port = 0; port < dev_ports(Build, xp); port++)
+  if (dev_type(Build, xp, port) != NODE_NONE) count++;
+  return count;
+endfunction
+
+// UNMAPPED ADDRESS
+// The hashed group covers all addresses after reset. Its range is cut to
+// 2^47 bytes on every cluster port, so UnmappedBase falls outside it.
+task automatic test_unmapped();
+  lse_cl_txn txn;
+  fabric_reset();
+  for (int c = 0; c < Clusters; c++) begin
+    logic [7:0] page = dev_page(cluster_node_id(Build, c));
+    logic [31:0] value;
+    logic [31:0] expected = {1'b1, 13'b0, 2'(Build == BUILD_LARGE ? 3 : 1), 10'b0, 6'd48};
+    bit slverr;
+    apb.read(page, 'h200, value, slverr);
+    lse_report::check(!slverr && value == expected, $sformatf(
+                      "cluster %0d hash control resets to %08h, expected %08h", c, value, expected
+                      ));
+    apb.write(page, 'h200, {expected[31:6], 6'd47}, slverr);
+    lse_report::check(!slverr, $sformatf("cluster %0d hash control write failed", c));
+  end
+  bring_up('1, 0);
+  for (int c = 0; c < Clusters; c++) begin
+    dv_line_t line = pa_to_line(UnmappedBase) + dv_line_t'(c * 3);
+    do_req(c, REQ_READ_NO_SNP, line, txn);
+    lse_report::check(txn.err == RESP_ERR_NDERR && txn.data == '0, $sformatf(
+                      "cluster %0d ReadNoSnp unmapped: %s", c, txn.err.name()));
+    do_req(c, REQ_READ_ONCE, line + 1, txn);
+    lse_report::check(txn.err == RESP_ERR_NDERR, $sformatf(
+                      "cluster %0d ReadOnce unmapped: %s", c, txn.err.name()));
+    do_req(c, REQ_WRITE_NO_SNP_FULL, line + 2, txn);
+    lse_report::check(txn.err == RESP_ERR_NDERR, $sformatf(
+                      "cluster %0d WriteNoSnpFull unmapped: %s", c, txn.err.name()));
+  end
+endtask
+
+// LINK ACTIVATION
+task automatic test_link();
+  logic [31:0] value;
+  bit slverr;
+  logic [7:0] page0 = dev_page(cluster_node_id(Build, 0));
+  fabric_reset();
+  bring_up('1, 0);
+  for (int round = 0; round < 3; round++) begin
+    for (int i = 0; i < Clusters; i++) begin
+      automatic int index = i;
+      fork
+        begin
+          int unsigned held = cluster[index].up_credits[0] + cluster[index].up_credits[1] +
+              cluster[index].up_credits[2];
+          int unsigned returned = cluster[index].lcrd_returned[0] +
+              cluster[index].lcrd_returned[1] + cluster[index].lcrd_returned[2];
+          cluster[index].link_down_up();
+          lse_report::check(
+              cluster[index].lcrd_returned[0] + cluster[index].lcrd_returned[1] +
+                            cluster[index].lcrd_returned[2] - returned >= held,
+              $sformatf("cluster %0d returned fewer credits than it held", index));
+          wait_down_stop(index);
+          cluster[index].link_up();
+        end
+      join_none
+    end
+    wait fork;
+  end
+
+  // a cluster reset alone with both directions stopped is no fault
+  cluster[0].link_down_up();
+  wait_down_stop(0);
+  cluster[0].reset_alone(20);
+  cluster[0].link_up();
+  lse_report::check(cluster[0].up_credits[ChReq] != 0,
+                    "cluster 0 got no credits after a reset with the link stopped");
+  apb.read(page0, 'h304, value, slverr);
+  lse_report::check(!slverr && value[0] == 0, $sformatf("cluster 0 isolated (%08h)", value));
+
+  // a reset with the link in run is a link fault, and only a clear reopens it
+  cluster[0].reset_alone(20);
+  apb.read(page0, 'h304, value, slverr);
+  lse_report::check(value[0] && value[2] && value[3], $sformatf(
+                    "reset with the link up: isolation register %08h", value));
+  cluster[0].up_req   = 1;
+  cluster[0].up_state = LINK_ACTIVATE;
+  repeat (300) @(posedge clk);
+  lse_report::check(cluster[0].up_state != LINK_RUN, "link reopened before the isolation clear");
+  cluster[0].up_req   = 0;
+  cluster[0].up_state = LINK_STOP;
+  repeat (200) @(posedge clk);
+  apb.read(page0, 'h304, value, slverr);
+  lse_report::check(value[7], $sformatf("isolation clear not allowed (%08h)", value));
+  apb.write(page0, 'h304, 32'h8000_0000, slverr);
+  apb.read(page0, 'h304, value, slverr);
+  lse_report::check(value[0] == 0, $sformatf("isolation not cleared (%08h)", value));
+  cluster[0].reset_state();
+  cluster[0].link_up();
+  lse_report::check(cluster[0].up_credits[ChReq] != 0, "cluster 0 got no credits after the clear");
+endtask
+
+// The port takes the down direction to stop once the up direction is stopped
+// and nothing is owed.
+task automatic wait_down_stop(int index, int unsigned timeout = 2000);
+  longint unsigned deadline = dv_cycle + timeout;
+  while (cluster[index].down_state != LINK_STOP && dv_cycle < deadline) @(posedge clk);
+  lse_report::check(cluster[index].down_state == LINK_STOP, $sformatf(
+                    "cluster %0d down direction still %s", index, cluster[index].down_state.name()
+                    ));
+endtask
+
+// DOMAIN ENTRY AND EXIT
+task automatic test_domain();
+  lse_cl_txn txn;
+  fabric_reset();
+  bring_up('1, 0);
+  for (int round = 0; round < 2; round++) begin
+    for (int i = 0; i < Clusters; i++) begin
+      automatic int index = i;
+      fork
+        begin
+          cluster[index].enter_domain();
+          repeat (20) @(posedge clk);
+          cluster[index].exit_domain();
+        end
+      join_none
+    end
+    wait fork;
+  end
+
+  // DVMOp from a cluster in the domain is broadcast to the others in it only
+  cluster[1].enter_domain();
+  cluster[2].enter_domain();
+  do_req(1, REQ_DVM_OP, '0, txn);
+  lse_report::check(txn.err == RESP_ERR_OK, "DVMOp did not complete OK");
+  lse_report::check(cluster[2].snoops != 0, "cluster 2 in the domain got no SnpDVMOp");
+  cluster[1].exit_domain();
+  cluster[2].exit_domain();
+endtask
+
+// COHERENT TRAFFIC
+task automatic test_coherent();
+  lse_cl_txn txn;
+  fabric_reset();
+  bring_up();
+  for (int c = 0; c < Clusters; c++) begin
+    int next = (c + 1) % Clusters;
+    for (int l = 0; l < 16; l++) begin
+      dv_line_t line = mem_line(c * 64 + l * 5);
+      do_req(c, REQ_READ_UNIQUE, line, txn);
+      cluster[c].local_store(line);
+      do_req(c, REQ_WRITE_BACK_FULL, line, txn);
+      do_req(next, REQ_READ_SHARED, line, txn);
+      do_req(next, REQ_EVICT, line, txn);
+      do_req(c, REQ_WRITE_UNIQUE_FULL, line + 1, txn);
+      do_req(next, REQ_READ_ONCE, line + 1, txn);
+      do_req(c, REQ_WRITE_UNIQUE_PTL, line + 2, txn);
+      do_req(next, REQ_READ_CLEAN, line + 2, txn);
+      do_req(next, REQ_EVICT, line + 2, txn);
+    end
+  end
+  check_traffic(Clusters * 16 * 9);
+endtask
+
+// SHARING AND OWNERSHIP
+task automatic test_sharing();
+  lse_cl_txn txn;
+  fabric_reset();
+  bring_up();
+  for (int l = 0; l < 24; l++) begin
+    dv_line_t line = mem_line(1000 + l * 7);
+    int a = l % Clusters;
+    int b = (l + 1) % Clusters;
+    int c = (l + 2) % Clusters;
+    int d = (l + 3) % Clusters;
+    do_req(a, REQ_READ_UNIQUE, line, txn);
+    cluster[a].local_store(line);
+    do_req(b, REQ_READ_SHARED, line, txn);  // owner snooped or forwards
+    cluster[b].local_load(line);
+    if (Clusters > 2) do_req(c, REQ_READ_NOT_SHARED_DIRTY, line, txn);
+    if (cluster[b].state_of(line) inside {CL_SC, CL_SD}) begin
+      do_req(b, REQ_CLEAN_UNIQUE, line, txn);  // every other copy invalidated
+      cluster[b].local_store(line);
+    end
+    if (Clusters > 3) do_req(d, REQ_READ_UNIQUE, line, txn);
+    do_req(a, REQ_READ_CLEAN, line, txn);
+    do_req(b, REQ_MAKE_UNIQUE, line + 1, txn);
+    do_req(c, REQ_READ_SHARED, line + 1, txn);
+    do_req(a, REQ_CLEAN_SHARED, line + 1, txn);
+  end
+  for (int i = 0; i < Clusters; i++) begin
+    automatic int index = i;
+    fork
+      cluster[index].flush();
+    join_none
+  end
+  wait fork;
+  check_traffic(24 * 8);
+  lse_report::check(total_snoops() != 0, "no snoop was seen");
+endtask
+
+// EVICTIONS AND WRITEBACKS
+task automatic test_evict_wb();
+  lse_cl_txn txn;
+  fabric_reset();
+  bring_up();
+  for (int l = 0; l < 48; l++) begin
+    dv_line_t line = mem_line(2000 + l);
+    int owner = l % Clusters;
+    int reader = (l + 1) % Clusters;
+    do_req(owner, REQ_READ_UNIQUE, line, txn);
+    if (l % 3 != 0) cluster[owner].local_store(line);
+    case (l % 4)
+      0: do_req(owner, REQ_WRITE_BACK_FULL, line, txn);
+      1: do_req(owner, REQ_WRITE_CLEAN_FULL, line, txn);
+      2: do_req(owner, REQ_WRITE_BACK_FULL, line, txn);
+      default:
+      if (cluster[owner].state_of(line) == CL_UC) do_req(owner, REQ_WRITE_EVICT_FULL, line, txn);
+      else do_req(owner, REQ_WRITE_BACK_FULL, line, txn);
+    endcase
+    do_req(reader, REQ_READ_SHARED, line, txn);
+    do_req(reader, cluster[reader].state_of(line
+           ) inside {CL_UD, CL_SD} ? REQ_WRITE_BACK_FULL : REQ_EVICT, line, txn);
+    if (cluster[owner].state_of(line) != CL_I) do_req(owner, REQ_EVICT, line, txn);
+  end
+  check_traffic(48 * 3);
+endtask
+
+// RANDOM TRAFFIC
+task automatic test_random();
+  fabric_reset();
+  bring_up();
+  shared_pool(48);
+  run_random_all(Build == BUILD_LARGE ? 300 : 600);
+  check_traffic(Clusters * 100);
+endtask
+
+// RETRIES UNDER LOAD
+// Enough reads in flight from every cluster to overrun the trackers.
+task automatic test_retry();
+  fabric_reset();
+  bring_up();
+  for (int i = 0; i < Clusters; i++) begin
+    cluster[i].line_pool.delete();
+    for (int l = 0; l < 512; l++) cluster[i].line_pool.push_back(mem_line(4096 * (i + 1) + l));
+    cluster[i].max_outstanding = 64;
+    cluster[i].issue_pct = 100;
+    cluster[i].local_op_pct = 0;
+    cluster[i].reads_only = 1;
+  end
+  run_random_all(800);
+  check_traffic(Clusters * 800);
+  lse_report::info($sformatf("%0d RetryAcks", ref_model.retries_seen));
+  lse_report::check(ref_model.retries_seen != 0, "no request was retried under full load");
+endtask
+
+// BACKPRESSURE ON EVERY PORT
+task automatic test_backpressure();
+  fabric_reset();
+  bring_up();
+  shared_pool(32);
+  for (int i = 0; i < Clusters; i++) begin
+    cluster[i].credit_hold_pct = 60;
+    cluster[i].consume_stall_pct = 50;
+    cluster[i].send_stall_pct = 30;
+    cluster[i].snoop_delay_max = 40;
+  end
+  for (int i = 0; i < MemPorts; i++) begin
+    mem[i].ready_pct = 25;
+    mem[i].latency = 60;
+    mem[i].jitter = 120;
+  end
+  run_random_all(250);
+  check_traffic(Clusters * 100);
+endtask
+
+// FABRIC RESET IN MID-TRAFFIC
+task automatic test_reset_mid();
+  dv_data_t memory[dv_line_t];
+  logic [31:0] value;
+  bit slverr;
+  fabric_reset();
+  bring_up();
+  shared_pool(32);
+  fork
+    run_random_all(100000);
+  join_none
+  repeat (1500) @(posedge clk);
+  for (int i = 0; i < Clusters; i++) cluster[i].stop = 1;
+  @(posedge clk);
+  rst_n <= 1'b0;
+  for (int i = 0; i < Clusters; i++) begin
+    cluster[i].rst_n = 0;
+    cluster[i].reset_state();
+  end
+  for (int i = 0; i < MemPorts; i++) begin
+    mem[i].reset();
+    foreach (mem[i].mem[line]) memory[line] = mem[i].mem[line];
+  end
+  ref_model.restart(memory);
+  for (int i = 0; i < Clusters; i++) begin
+    cluster[i].issued   = 0;
+    cluster[i].finished = 0;
+  end
+  repeat (16) @(posedge clk);
+  rst_n <= 1'b1;
+  release_models();
+  for (int i = 0; i < Clusters; i++) cluster[i].rst_n = 1;
+  while (noc_ready !== 1'b1 && dv_cycle < max_cycles) @(posedge clk);
+  apb.read(CfgRootPage, 'h000, value, slverr);
+  lse_report::check(!slverr && value[3:0] == NODE_ROOT,
+                    "APB access in the first cycle after the mid-traffic reset");
+  bring_up();
+  run_random_all(200);
+  check_traffic(Clusters * 50);
+endtask
+
+// RANDOM INITIAL STATE
+// Run with the simulator's two-state random start on the DUT. The checks are
+// the ordinary start-up and a short coherent run.
+task automatic test_random_init();
+  fabric_reset();
+  bring_up();
+  shared_pool(16);
+  run_random_all(100);
+  check_traffic(Clusters * 50);
+endtask
+
+// MEMORY ERRORS
+// A read error poisons the line, and a failed write makes later reads fail.
+task automatic test_mem_errors();
+  lse_cl_txn txn;
+  fabric_reset();
+  bring_up();
+  for (int l = 0; l < 8; l++) begin
+    dv_line_t line = mem_line(6000 + l);
+    for (int i = 0; i < MemPorts; i++) mem[i].inject_read_error(line, AxiRespSlvErr);
+    do_req(l % Clusters, REQ_READ_SHARED, line, txn);
+    lse_report::check(txn.poison != 0 || txn.err == RESP_ERR_DERR, $sformatf(
+                      "line %0h read after SLVERR came back clean", line));
+  end
+  for (int l = 0; l < 8; l++) begin
+    dv_line_t line = mem_line(6100 + l);
+    for (int i = 0; i < MemPorts; i++) mem[i].inject_read_poison(line, 8'h81);
+    do_req(l % Clusters, REQ_READ_ONCE, line, txn);
+    lse_report::check(txn.poison == 8'h81, $sformatf(
+                      "line %0h RUSER poison %02h delivered as %02h", line, 8'h81, txn.poison));
+  end
+  check_traffic(16);
+endtask
+
+// CORNER CASES
+// Snoop reaching a cluster whose writeback of the same line is outstanding.
+task automatic test_snoop_wb_race();
+  lse_cl_txn   txn;
+  lse_cl_txn   wb;
+  lse_cl_txn   rd;
+  int unsigned races;
+  fabric_reset();
+  bring_up();
+  for (int l = 0; l < 32; l++) begin
+    dv_line_t line = mem_line(3000 + l);
+    int owner = l % Clusters;
+    int other = (l + 1) % Clusters;
+    do_req(owner, REQ_READ_UNIQUE, line, txn);
+    cluster[owner].local_store(line);
+    rd = cluster[other].start(l % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, line);
+    repeat (l % 8) @(posedge clk);
+    wb = cluster[owner].start(REQ_WRITE_BACK_FULL, line);
+    cluster[owner].wait_done(wb);
+    cluster[other].wait_done(rd);
+    if (cluster[other].state_of(line) != CL_I)
+      do_req(other, is_dirty(cluster[other].state_of(line)) ? REQ_WRITE_BACK_FULL : REQ_EVICT, line,
+             txn);
+  end
+  races = 0;
+  for (int i = 0; i < Clusters; i++) races += cluster[i].wb_snoop_races;
+  lse_report::info($sformatf("%0d snoops met an outstanding writeback", races));
+  lse_report::check(races != 0, "no snoop met an outstanding writeback");
+  check_traffic(32 * 3);
+endtask
+
+// Back-invalidation racing a ReadUnique from the evicted holder. Cluster 0
+// fills more lines of one filter set than it has ways, and asks for each line
+// unique again while the evictions run.
+task automatic test_backinv_race();
+  lse_cl_txn txn;
+  dv_line_t lines[$];
+  int unsigned set_stride = SfSets;  // lines this far apart share a set index
+  fabric_reset();
+  bring_up();
+  for (int l = 0; l < 3 * SfWays; l++) lines.push_back(mem_line(0) + dv_line_t'(l * set_stride));
+  foreach (lines[l]) begin
+    txn = cluster[0].start(REQ_READ_SHARED, lines[l]);
+    if (l >= SfWays) begin
+      dv_line_t earlier = lines[l-SfWays];
+      cluster[0].wait_done(txn);
+      if (!cluster[0].line_busy.exists(earlier))
+        void'(cluster[0].start(
+            cluster[0].state_of(earlier) == CL_I ? REQ_READ_UNIQUE : REQ_CLEAN_UNIQUE, earlier
+        ));
+    end
+  end
+  wait_idle();
+  check_traffic(3 * SfWays);
+  lse_report::check(cluster[0].snoops != 0, "no back-invalidation reached cluster 0");
+endtask
+
+// Every tracker of a QoS class held while its retried requester leaves the
+// domain: clusters 1 and up fill the trackers at the class, cluster 0 is
+// retried and is then reset alone. The rest must finish within 2,000 cycles.
+task automatic test_retry_leave();
+  longint unsigned reset_at;
+  fabric_reset();
+  bring_up();
+  for (int i = 0; i < Clusters; i++) begin
+    cluster[i].line_pool.delete();
+    for (int l = 0; l < 256; l++) cluster[i].line_pool.push_back(mem_line(8192 * (i + 1) + l));
+    cluster[i].max_outstanding = 64;
+    cluster[i].issue_pct = 100;
+    cluster[i].local_op_pct = 0;
+    cluster[i].reads_only = 1;
+    cluster[i].qos_max = 3;
+  end
+  fork
+    for (int i = 1; i < Clusters; i++) begin
+      automatic int index = i;
+      fork
+        cluster[index].run_random(400);
+      join_none
+    end
+    cluster[0].run_random(400);
+  join_none
+  while (cluster[0].retried == 0 && dv_cycle < max_cycles / 2) @(posedge clk);
+  lse_report::check(cluster[0].retried != 0, "cluster 0 was never retried");
+  cluster[0].stop = 1;
+  reset_at = dv_cycle;
+  cluster[0].reset_alone(50);
+  wait_idle_except(0, 2000 + 50);
+  lse_report::info($sformatf("others finished %0d cycles after the reset", dv_cycle - reset_at));
+  expect_idle_at_end = 0;
+endtask
+
+task automatic wait_idle_except(int skip, int unsigned timeout);
+  longint unsigned deadline = dv_cycle + timeout;
+  bit busy = 1;
+  while (busy && dv_cycle < deadline) begin
+    @(posedge clk);
+    busy = 0;
+    for (int i = 0; i < Clusters; i++) if (i != skip && cluster[i].outstanding() != 0) busy = 1;
+  end
+  lse_report::check(!busy, $sformatf("other clusters still busy %0d cycles later", timeout));
+endtask
+
+// Correctable error in a dirty victim during writeback. Needs the slice data
+// injector block base, which the slice page defines.
+task automatic test_ce_victim();
+  fabric_reset();
+  lse_report::fail("slice injector block base is not specified yet");
+endtask
+
+// DVM Sync while a non-sync DVMOp is outstanding to a departing cluster.
+task automatic test_dvm_sync();
+  lse_cl_txn first;
+  lse_cl_txn sync;
+  fabric_reset();
+  bring_up();
+  cluster[1].snoop_delay_max = 400;
+  first = cluster[0].start(REQ_DVM_OP, '0);
+  repeat (20) @(posedge clk);
+  fork
+    cluster[1].exit_domain(20000);
+  join_none
+  sync = cluster[0].start(REQ_DVM_OP, DvmSyncLine);
+  cluster[0].wait_done(first);
+  cluster[0].wait_done(sync);
+  wait fork;
+  lse_report::check(first.err == RESP_ERR_OK && sync.err == RESP_ERR_OK,
+                    "DVMOp or Sync completed with an error");
+endtask
+
+
+// TARGETS
+// ReadShared hit with requester and slice on adjacent crosspoints: cluster 1
+// on (1,0) and slice 0 on (0,0). Cycles from the edge where the fabric takes
+// the REQ flit to the edge where the cluster takes the first data beat.
+task automatic test_latency();
+  lse_cl_txn txn;
+  dv_line_t line;
+  node_id_t home;
+  bit found = 0;
+  int unsigned best = '1;
+  fabric_reset();
+  bring_up();
+  for (int l = 0; l < 64 && !found; l++) begin
+    line = mem_line(9000 + l);
+    do_req(1, REQ_READ_SHARED, line, txn);
+    home = ref_model_home(1, txn);
+    do_req(1, REQ_EVICT, line, txn);
+    found = home == slice_node_id(Build, 0);
+  end
+  lse_report::check(found, "no line homed at slice 0 among 64 tried");
+  if (!found) return;
+  repeat (200) @(posedge clk);
+  for (int i = 0; i < 4; i++) begin
+    int unsigned cycles;
+    do_req(1, REQ_READ_SHARED, line, txn);
+    cycles = int'(txn.first_data - txn.sent - 1);
+    if (cycles < best) best = cycles;
+    do_req(1, REQ_EVICT, line, txn);
+    repeat (100) @(posedge clk);
+  end
+  $display("TARGET ReadShared hit latency, adjacent crosspoints: %0d cycles (target 24)", best);
+  lse_report::check(best <= 24, $sformatf("ReadShared hit latency %0d cycles, target 24", best));
+endtask
+
+function automatic node_id_t ref_model_home(int c, lse_cl_txn txn);
+  return cluster[c].last_home;
+endfunction
+
+// Four clusters read lines already in the system cache that no other cluster
+// holds, and evict each one after use.
+task automatic test_throughput();
+  int unsigned lines_before;
+  int unsigned lines_after;
+  longint unsigned start;
+  int unsigned window = 4000;
+  real rate;
+  fabric_reset();
+  bring_up();
+  for (int i = 0; i < Clusters; i++) begin
+    cluster[i].line_pool.delete();
+    for (int l = 0; l < 128; l++) cluster[i].line_pool.push_back(mem_line(16384 * (i + 1) + l));
+    cluster[i].reads_only = 1;
+    cluster[i].local_op_pct = 0;
+    cluster[i].issue_pct = 100;
+    cluster[i].max_outstanding = 64;
+  end
+
+  // warm: one read and evict of every line fills the system cache
+  run_random_all(300);
+  for (int i = 0; i < Clusters; i++) begin
+    automatic int index = i;
+    fork
+      cluster[index].flush();
+    join_none
+  end
+  wait fork;
+
+  lines_before = 0;
+  for (int i = 0; i < Clusters; i++) lines_before += cluster[i].lines_read;
+  start = dv_cycle;
+  fork
+    run_random_all(100000, '1, window + 20000);
+  join_none
+  while (dv_cycle < start + window) @(posedge clk);
+  lines_after = 0;
+  for (int i = 0; i < Clusters; i++) lines_after += cluster[i].lines_read;
+  rate = real'(lines_after - lines_before) / real'(window);
+  $display(
+      "TARGET small-build read throughput, four clusters, cache resident: %0.3f lines per cycle (target 0.8)",
+      rate);
+  lse_report::check(rate >= 0.8, $sformatf("throughput %0.3f lines per cycle, target 0.8", rate));
+  for (int i = 0; i < Clusters; i++) cluster[i].stop = 1;
+  expect_idle_at_end = 0;
+endtask
