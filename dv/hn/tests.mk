@@ -1,0 +1,97 @@
+HNV_BUILD := $(BUILD_DIR)/hnv
+HNV_LOGS := $(BUILD_DIR)/logs
+HNV_SEED ?= 1
+HNV_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --coverage-line --coverage-user --build-jobs 2
+
+# tests expected to pass on the slice
+HNV_PASS := core random_core smoke writeback_race one_line_per_slot busy_victim \
+  victim_after_cam unique_after_invalidate throughput hit_latency
+
+# every test of the small build; the large build runs the random test
+HNV_ALL := core random_core smoke random random_backpressure retry collide writeback_race filter_evict \
+  one_line_per_slot busy_victim victim_after_cam unique_after_invalidate memory_errors \
+  throughput hit_latency
+HNV_LARGE := random
+
+UNIT_TESTS += test-hn
+
+.PHONY: test-hn test-hn-all test-hn-bench
+
+# $(call hnv_sim,FILELIST,TEST,LOG,PARAMS): one run in the simulator; a non-zero
+# exit adds a failed count, so a crash or a fired assertion is never a pass
+define hnv_sim
+  status=0; $(call sim_run,-f $(1) $(4),tb_hn,$(HNV_SEED)) +test=$(2) +seed=$(HNV_SEED) \
+    > $(3) 2>&1 || status=$$?; \
+  grep -E '^(RESULT|FAIL|[0-9]+ passed)' $(3) || true; \
+  [ $$status = 0 ] || echo "0 passed, 1 failed (exit status $$status)" | tee -a $(3)
+endef
+
+# $(call hnv_vl_build,FILELIST,DIR,PARAMS)
+define hnv_vl_build
+  $(HNV_VERILATOR) $(3) -f $(1) --top-module tb_hn -Mdir $(2) -o vtb > $(2).build.log 2>&1 \
+    || { tail -20 $(2).build.log; echo "Verilator build failed: $(2)"; }
+endef
+
+# $(call hnv_vl_run,DIR,TEST,LOG)
+define hnv_vl_run
+  status=0; $(1)/vtb +test=$(2) +seed=$(HNV_SEED) \
+    +verilator+coverage+file+$(HNV_BUILD)/coverage_$(2)_$(notdir $(1)).dat > $(3) 2>&1 \
+    || status=$$?; \
+  grep -E '^(RESULT|FAIL|[0-9]+ passed)' $(3) || true; \
+  [ $$status = 0 ] || echo "0 passed, 1 failed (exit status $$status)" | tee -a $(3)
+endef
+
+define hnv_suite
+  @mkdir -p $(HNV_BUILD) $(HNV_LOGS)
+  @rm -f $(HNV_LOGS)/hn_*.log
+  @for test in $(1); do \
+    echo "home slice $$test, simulator"; \
+    $(call hnv_sim,dv/hn/slice.f,$$test,$(HNV_LOGS)/hn_$${test}_sim.log,); \
+  done
+  @$(call hnv_vl_build,dv/hn/slice.f,$(HNV_BUILD)/vl_small,)
+  @for test in $(1); do \
+    echo "home slice $$test, Verilator"; \
+    $(call hnv_vl_run,$(HNV_BUILD)/vl_small,$$test,$(HNV_LOGS)/hn_$${test}_vl.log); \
+  done
+endef
+
+test-hn:
+	$(call hnv_suite,$(HNV_PASS))
+	@bash dv/bin/log_summary.sh $(HNV_LOGS)/hn_*.log
+
+test-hn-all:
+	$(call hnv_suite,$(HNV_ALL))
+	@$(call hnv_vl_build,dv/hn/slice.f,$(HNV_BUILD)/vl_large,-GLarge=1)
+	@for test in $(HNV_LARGE); do \
+	  echo "home slice $$test, large build, simulator"; \
+	  $(call hnv_sim,dv/hn/slice.f,$$test,$(HNV_LOGS)/hn_$${test}_large_sim.log,-G Large=1); \
+	  echo "home slice $$test, large build, Verilator"; \
+	  $(call hnv_vl_run,$(HNV_BUILD)/vl_large,$$test,$(HNV_LOGS)/hn_$${test}_large_vl.log); \
+	done
+	@bash dv/bin/log_summary.sh $(HNV_LOGS)/hn_*.log
+
+# The testbench against its own serial home: the tests must pass, and the same
+# home with an early unique grant must be caught.
+test-hn-bench:
+	@mkdir -p $(HNV_BUILD) $(HNV_LOGS)
+	@rm -f $(HNV_LOGS)/hnbench_*.log
+	@for test in smoke random unique_after_invalidate; do \
+	  echo "bench self-check $$test, simulator"; \
+	  $(call hnv_sim,dv/hn/stub.f,$$test,$(HNV_LOGS)/hnbench_$${test}_sim.log,); \
+	done
+	@$(call hnv_vl_build,dv/hn/stub.f,$(HNV_BUILD)/vl_stub,)
+	@for test in smoke random; do \
+	  echo "bench self-check $$test, Verilator"; \
+	  $(call hnv_vl_run,$(HNV_BUILD)/vl_stub,$$test,$(HNV_LOGS)/hnbench_$${test}_vl.log); \
+	done
+	@echo "bench self-check: early unique grant must fail"
+	@if $(call sim_run,-f dv/hn/stub.f,tb_hn,$(HNV_SEED)) +test=unique_after_invalidate \
+	    +seed=$(HNV_SEED) +stub_fault=early_unique > $(HNV_LOGS)/hnbench_fault.log 2>&1; then \
+	  echo "0 passed, 1 failed (fault not caught)" | tee -a $(HNV_LOGS)/hnbench_fault_verdict.log; \
+	else \
+	  grep -m1 FAIL $(HNV_LOGS)/hnbench_fault.log; \
+	  echo "1 passed, 0 failed (fault caught)" | tee $(HNV_LOGS)/hnbench_fault_verdict.log; \
+	fi
+	@bash dv/bin/log_summary.sh $(HNV_LOGS)/hnbench_*_sim.log $(HNV_LOGS)/hnbench_*_vl.log \
+	  $(HNV_LOGS)/hnbench_fault_verdict.log
