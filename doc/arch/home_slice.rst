@@ -55,6 +55,21 @@ flag). DAT ingress writes one beat per cycle. The sender reads one beat per
 cycle for CompData or write data, and an install pass reads both beats at
 once at L+3, taking the read ports from the sender for that cycle.
 
+DAT flits wait in a four-deep queue behind the ingress register, and the
+credit of a beat goes back when it leaves the queue. The head leaves at once
+unless:
+
+- it is write data with some byte enables clear. The beat is merged over the
+  slot: the slot beat is read (ahead of the sender, behind an install read),
+  registered, merged byte by byte and written, three cycles in all. Poison of a
+  granule that is partly written is the OR of the old and new poison.
+- a cache line copy into a slot is written in that cycle (it takes both write
+  ports), or a copy into the head's own slot is still on its way.
+
+Every consumer of DAT (snoop engine, fill and write data counters, error
+record) sees a beat only when it leaves the queue, so a completion pass never
+reads a slot before its data is written.
+
 Admission and retry
 ~~~~~~~~~~~~~~~~~~~
 
@@ -68,14 +83,22 @@ outstanding (``granted``). Its shortfall is ``min - used - granted`` when
 positive. With ``avail = free - Σ granted``, a class fits when ``avail`` is
 greater than the sum of the other classes' shortfalls.
 
-- A request with ``allow_retry`` set is admitted only while no class has
-  waiters and its class fits.
+- A request with ``allow_retry`` set is admitted only while ``avail`` is
+  greater than the other classes' shortfall plus every grant still owed to a
+  retried requester, so it never takes an entry a waiter is owed.
 - A request with ``allow_retry`` clear uses one grant of its class.
 - A retried requester is pushed into its class queue once, with a count of
   grants owed. Each cycle with room in the RSP queue, one grant goes to the
   highest class below its minimum that has waiters and fits, otherwise to the
   highest class with waiters that fits. The head is popped and pushed back to
   the tail while it is still owed grants.
+- A grant goes before a RetryAck. A request that would be retried while a
+  grant is ready waits one cycle at the head of the REQ queue.
+
+The first version admitted a fresh request only while no class had waiters,
+and let a RetryAck block the grant of that cycle. Under load every new request
+was then retried while grants could not leave, and the tracker held about 5
+entries with the RSP queue full of RetryAcks (0.40 requests per cycle).
 
 Reset minimums are 4 per class with 32 entries or more, and 0 below that,
 because four classes of four would not fit a small tracker.
@@ -114,7 +137,8 @@ Cycle numbers are those of the arrays, with L the lookup cycle.
    * - A
      - round-robin arbiter over ``2 x TrackerEntries`` requests (entry passes,
        then victim passes), the winner's fields are muxed into the issue
-       register
+       register. Requests of the bank that the pass now in L+5 writes back
+       are left out, because that bank is busy in the next lookup cycle.
    * - L
      - hazard check, then lookup of the filter, the tags and both pseudo-LRU
        files in the same cycle. A held pass is dropped and arbitrates again.
@@ -130,7 +154,8 @@ Cycle numbers are those of the arrays, with L the lookup cycle.
    * - L+6
      - filter victim line registered and compared with the CAM
    * - L+7
-     - victim claimed or excluded. Data array result enters the hit queue.
+     - victim claimed or excluded. Data array result enters the hit queue, or
+       is written into the entry's slot for a line copy.
    * - L+8, L+9
      - the two hit beats leave through the DAT egress register
 
@@ -152,6 +177,20 @@ A pass is replayed (its entry requests the same pass again) when:
   way is left the exclusions are cleared.
 - a claimed victim has an owner and no victim buffer entry is free,
 - a hit needs the hit queue and it has no room for one more line.
+
+Throughput
+~~~~~~~~~~
+
+We measured the pass rate on the verification bench's throughput run (four
+clusters, 32 random lines each, ReadShared and Evict, no backpressure) with a
+probe of the tracker and pipeline. The first version reached 0.40 completed
+requests per cycle with the tracker almost empty, because of the retry rule
+above. With the admission fix the tracker held about 47 entries, 38 of them
+waiting for a pass, and the pipeline issued 0.80 passes per cycle, limited by
+passes held on ``bank_busy`` (a write-back at L+6 of the pass one ahead in
+the same bank, about one in four with random sets). Leaving those requests out
+at arbitration raised the issue rate to 0.98 and the completed rate to 0.90
+requests per cycle (0.45 ReadShared lines per cycle).
 
 Hit latency
 ~~~~~~~~~~~
@@ -222,9 +261,36 @@ the slot and an install pass once the fill is in.
    * - 
      - none
      - CompDBIDResp
+   * - WriteUniquePtl
+     - holders
+     - SnpCleanInvalid to the holders, completion pass
+   * - 
+     - none
+     - partial write base (below)
+   * - WriteBackPtl, WriteNoSnpPtl
+     - 
+     - partial write base
    * - WriteBackFull, WriteCleanFull, WriteEvictFull, WriteNoSnpFull
      - 
      - CompDBIDResp
+   * - MakeUnique
+     - no holders
+     - Comp UC
+   * - 
+     - holders
+     - SnpMakeInvalid to the holders, completion pass
+   * - CleanShared
+     - owner
+     - SnpCleanShared to the owner, completion pass
+   * - 
+     - no owner
+     - clean and Comp (below)
+   * - CleanInvalid, MakeInvalid
+     - holders or requester present
+     - SnpCleanInvalid or SnpMakeInvalid to all of them, completion pass
+   * - 
+     - none
+     - clean or drop, and Comp
    * - Evict
      - 
      - Comp, requester's presence bit dropped
@@ -246,7 +312,26 @@ added, and then:
   when the data is dirty). Dirty data under ReadShared, ReadOnce or
   CleanUnique is written to memory and the cache copy of the line dropped.
 - otherwise: home data,
-- CleanUnique: Comp UC, WriteUniqueFull: CompDBIDResp.
+- CleanUnique and MakeUnique: Comp UC, WriteUniqueFull: CompDBIDResp,
+  WriteUniquePtl: CompDBIDResp when snoop data is in the slot, otherwise the
+  partial write base.
+- CleanShared: the owner keeps its copy, marked clean. CleanInvalid and
+  MakeInvalid: the filter entry is cleared.
+
+Partial writes need the current line in the slot before the write data
+arrives. The base is, in order: snoop data already in the slot, the system
+cache copy (a line copy, read at L+4 and written into the slot at L+7, with
+CompDBIDResp from the same pass), or a ReadNoSnp fill whose install pass sends
+the CompDBIDResp instead of installing. The write data is merged into the slot
+by byte enable, and the write data pass then runs as for the full opcode.
+
+For the cache maintenance requests, dirty snoop data goes to memory from the
+slot and drops the cache copy. Without snoop data, a dirty cache copy is
+copied into the slot and written to memory, and the cache keeps it clean
+(CleanShared) or drops it (CleanInvalid). MakeInvalid drops the cache copy
+without writing it. The Comp leaves in the pass that issues the memory write,
+and the entry stays active until the memory port has taken the data, so every
+later request to the line sees memory updated.
 
 The write data pass runs when both beats are in. A CopyBack counts only while
 the filter still shows the writer, which resolves the race with a snoop that
@@ -310,7 +395,8 @@ recorded as protocol errors (uncontainable).
 Array errors are not handled yet. The decision treats a double-bit tag as an
 invalid way and ignores single-bit flags, so corrected rows are not written
 back, nothing is counted in the error record and double-bit data errors
-travel only as the poison the data array adds.
+travel only as the poison the data array adds. A line copy carries that
+poison into the slot.
 
 Verification
 ~~~~~~~~~~~~
@@ -323,6 +409,14 @@ without a dirty holder is read back with ReadNoSnp at the end. The bound
 checker and the array checkers are active. ``make test-hn-smoke`` runs the
 list below on the simulator and the first run again on Verilator.
 
+Partial writes use byte enables that cover one half of every granule, so the
+expected merged value is computed in the testbench from the old value and the
+write data. The partial write test covers the three bases (memory, a dirty
+cache line, dirty snoop data of a UD owner) and WriteBackPtl after MakeUnique.
+The maintenance test covers MakeUnique with two sharers, CleanShared of a
+dirty owner and of a dirty cache line, CleanInvalid of a dirty owner and
+MakeInvalid of two sharers, each checked against the memory model.
+
 .. list-table::
    :header-rows: 1
 
@@ -331,32 +425,47 @@ list below on the simulator and the first run again on Verilator.
      - result
    * - ``hn_smoke_all``
      - read paths with forwarding, writes, Evict, writeback race, 400 random
-       operations on four lines, 20 lines in one filter set, hit latency
-     - 9,239 passed, 0 failed (Verilator 9,462, 0 failed)
+       operations on four lines, 20 lines in one filter set, hit latency,
+       partial writes, MakeUnique and cache maintenance
+     - 12,559 passed, 0 failed (Verilator 12,680, 0 failed)
    * - ``hn_smoke_random_2``
      - 3,000 random operations, seed 2
-     - 10,218 passed, 0 failed
+     - 10,566 passed, 0 failed
    * - ``hn_smoke_retry``
      - 8 entries, 2,000 random operations with RetryAck and PCrdGrant
-     - 7,971 passed, 0 failed
+     - 8,307 passed, 0 failed
    * - ``hn_smoke_small_filter``
      - 4 filter sets, every test, so most fills evict a filter way
-     - 9,686 passed, 0 failed
+     - 12,925 passed, 0 failed
 
-A run with 4 entries and 4 filter sets (the proof size) also passes (3,776
-checks, 72 retries). No formal proof, synthesis or timing run has been made
-of the slice.
+The slice testbench in ``dv/hn`` was run test by test on the simulator with
+seed 1 (not on Verilator). All 16 tests of the small build pass, among them
+``throughput`` at 0.898 passes per cycle and ``hit_latency`` at 12 cycles.
+
+Timing
+~~~~~~
+
+The synthesis report of the slice at the ASAP7 slow corner (ideal clocks,
+fan-out wire load, before repair) misses 3.125 ns by 69.5 ps in the large
+build and 59.7 ps in the small one. Almost every failing endpoint is a grant
+queue of ``lse_hn_retry``: class counters, shortfall sums, the fit compare,
+the grant choice and the queue push in one cycle. A few are the snoop
+engine's entry choice and the memory unit's read counters. The allocation CAM
+and the pass arbiter do not appear among the failing endpoints. The report was
+made before the admission change above, which adds one more sum to that path,
+and no synthesis run has been made since.
 
 Not built yet
 ~~~~~~~~~~~~~
 
-- Partial writes (WriteBackPtl, WriteNoSnpPtl, WriteUniquePtl), atomics,
-  exclusives, stash requests, DVM, CleanShared, CleanInvalid, MakeInvalid and
-  MakeUnique. They are answered with NDERR.
-- Array error handling (above), LOST ways and rebuild by broadcast, the
-  maintenance entry's transactions, the scrubber, way partitions, the
-  isolation purge (``hn_cp_purge_busy`` is always low) and isolated-owner
-  poisoning.
-- Dirty system cache victims and the victim buffer path for them.
-- The check against the pipeline model, which had not reported when this was
-  written. The decisions follow the message model's rules.
+- Atomics, exclusives, stash requests and DVM (answered as the specification
+  says), LOST ways and rebuild by broadcast, the maintenance entry's
+  transactions, the scrubber, way partitions, the isolation purge
+  (``hn_cp_purge_busy`` is always low) and isolated-owner poisoning.
+- Array error handling: correction write-back, error records for array
+  errors, and the classes of double-bit tag errors (see Errors).
+- Dirty system cache victims: dirty ways are still never chosen, the victim
+  buffer takes only back-invalidation data, and dirty snoop data that the home
+  keeps goes to memory, not to the cache.
+- The retiming of the admission and grant path that synthesis asks for.
+- A snoop answer with partial data (SnpRespDataPtl) is written as a full line.

@@ -12,8 +12,9 @@ output once every array reports the sweep done, at most 514 cycles after
 reset in both builds (the filter has 512 rows per bank and the data array is
 not swept). The slice grants 4 credits on each of REQ, RSP and DAT, only once
 it is ready and ``noc_ready`` is high, and grants no SNP credits. It never
-withholds an RSP or DAT credit, and it withholds a REQ credit only while a
-RetryAck waits for its RSP queue.
+withholds an RSP credit. It withholds a REQ credit while a RetryAck or a
+PCrdGrant waits for its RSP queue, and a DAT credit for up to three cycles per
+partial write beat ahead of it or a cycle per line copy.
 
 Identifiers
 ~~~~~~~~~~~
@@ -47,6 +48,19 @@ Completions
 - WriteBackFull, WriteCleanFull, WriteEvictFull, WriteNoSnpFull and
   WriteUniqueFull get one CompDBIDResp. For WriteUniqueFull it is sent only
   after every other copy of the line has been invalidated.
+- WriteBackPtl, WriteNoSnpPtl and WriteUniquePtl also get one CompDBIDResp.
+  Only the bytes whose ``byte_en`` bit is set replace the line, and a granule
+  that is partly written keeps its old poison as well as the new. The
+  CompDBIDResp may come a memory read later than for the full opcode.
+  WriteUniquePtl snoops the other holders with SnpCleanInvalid, so dirty data
+  is merged.
+- MakeUnique gets Comp UC with ``comp_ack_req`` set, after every other holder
+  has answered its SnpMakeInvalid.
+- CleanShared, CleanInvalid and MakeInvalid get Comp I. CleanShared sends
+  SnpCleanShared to the owner only, CleanInvalid and MakeInvalid send
+  SnpCleanInvalid or SnpMakeInvalid to every holder. Dirty data of a cleaning
+  request is written to memory before any later request to the line is
+  served. MakeInvalid discards dirty data.
 - A CompData forwarded by a snooped cluster carries the slice's node ID in
   ``home_nid`` and the slice's snoop TxnID as DBID, so its CompAck reaches
   the slice like any other.
@@ -62,15 +76,14 @@ Error data is zero with all poison bits set.
 
    * - requests
      - answer
-   * - WriteBackPtl, WriteNoSnpPtl, WriteUniquePtl, WriteUniqueFullStash,
-       AtomicStore
+   * - WriteUniqueFullStash, AtomicStore
      - CompDBIDResp NDERR, write data taken and dropped
    * - AtomicLoad, AtomicSwap, AtomicCompare
      - CompDBIDResp NDERR and CompData NDERR, write data dropped
    * - ReadShared, ReadClean, ReadNotSharedDirty, ReadUnique from a node that
        is not a cluster port
      - CompData NDERR
-   * - CleanShared, CleanInvalid, MakeInvalid, MakeUnique, StashOnceUnique,
+   * - MakeUnique from a node that is not a cluster port, StashOnceUnique,
        StashOnceShared, DVMOp, reserved opcodes
      - Comp NDERR
 

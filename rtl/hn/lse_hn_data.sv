@@ -22,10 +22,10 @@ module lse_hn_data
     input  data_t    in_data,
     input  byte_en_t in_byte_en,
     input  poison_t  in_poison,
-    input logic   in_err,
-    input logic   in_fill,     // CompData from memory
-    input logic   in_wrdata,   // write data from the requester
-    input resp_e  in_resp,
+    input  logic     in_err,
+    input  logic     in_fill,     // CompData from memory
+    input  logic     in_wrdata,   // write data from the requester
+    input  resp_e    in_resp,
 
     output logic  [Entries-1:0] fill_done,
     output logic  [Entries-1:0] wrdata_done,
@@ -82,8 +82,8 @@ module lse_hn_data
         .Words(Slots),
         .Width(WordWidth)
     ) u_ram (
-        .clk    (clk),
-        .wr_en  (copy_valid || (in_take && in_beat == 1'(b))),
+        .clk(clk),
+        .wr_en(copy_valid || (in_take && in_beat == 1'(b))),
         .wr_addr(copy_valid ? AddrWidth'(copy_slot) : AddrWidth'(in_slot)),
         .wr_data(copy_valid ? {1'b0, copy_poison[b], copy_data[b]} : in_word),
         .rd_en  (slot_rd_valid || (merge_rd && in_beat == 1'(b)) ||
@@ -114,11 +114,11 @@ module lse_hn_data
   logic         [WordWidth-1:0] merge_word;
 
   assign in_partial = in_wrdata && in_byte_en != '1;
-  assign in_hold    = copy_valid || copy_pending_q[in_slot];
+  assign in_hold = copy_valid || copy_pending_q[in_slot];
   assign merge_rd   = in_valid && in_partial && !in_hold && !slot_rd_valid &&
       merge_state_q == MERGE_IDLE;
-  assign in_ready   = !in_hold && (!in_partial || merge_state_q == MERGE_WRITE);
-  assign in_take    = in_valid && in_ready;
+  assign in_ready = !in_hold && (!in_partial || merge_state_q == MERGE_WRITE);
+  assign in_take = in_valid && in_ready;
 
   always_comb begin
     merge_word = merge_old_q;
@@ -127,7 +127,8 @@ module lse_hn_data
     end
     for (int g = 0; g < GranulesPerBeat; g++) begin
       if (in_byte_en[8*g+:8] == '1) merge_word[DataWidth+g] = in_poison[g];
-      else if (in_byte_en[8*g+:8] != '0) merge_word[DataWidth+g] = in_poison[g] || merge_old_q[DataWidth+g];
+      else if (in_byte_en[8*g+:8] != '0)
+        merge_word[DataWidth+g] = in_poison[g] || merge_old_q[DataWidth+g];
     end
     merge_word[WordWidth-1] = in_err || merge_old_q[WordWidth-1];
   end
@@ -203,7 +204,7 @@ module lse_hn_data
   logic  [                   1:0] reads_in_flight;
   logic                           room;
 
-  assign cd_req  = cd_todo_q & ~((job_active_q && !job_ncb_q) ? Slots'(1) << job_slot_q : '0);
+  assign cd_req = cd_todo_q & ~((job_active_q && !job_ncb_q) ? Slots'(1) << job_slot_q : '0);
   assign ncb_req = ncb_todo_q & ~copy_pending_q &
       ~((job_active_q && job_ncb_q) ? Slots'(1) << job_slot_q : '0);
 

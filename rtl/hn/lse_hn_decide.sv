@@ -190,7 +190,7 @@ module lse_hn_decide
     op_invalidate   = 1'b0;
     fwd_op          = SNP_SHARED_FWD;
     unique case (req.opcode)
-      REQ_READ_SHARED: op_read_shared = req.is_cluster;
+      REQ_READ_SHARED:                               op_read_shared = req.is_cluster;
       REQ_READ_CLEAN: begin
         op_read_shared = req.is_cluster;
         fwd_op         = SNP_CLEAN_FWD;
@@ -199,8 +199,8 @@ module lse_hn_decide
         op_read_shared = req.is_cluster;
         fwd_op         = SNP_NOT_SHARED_DIRTY_FWD;
       end
-      REQ_READ_UNIQUE: op_read_unique = req.is_cluster;
-      REQ_CLEAN_UNIQUE: op_clean_unique = req.is_cluster;
+      REQ_READ_UNIQUE:                               op_read_unique = req.is_cluster;
+      REQ_CLEAN_UNIQUE:                              op_clean_unique = req.is_cluster;
       REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL: begin
         op_copy_back    = req.is_cluster;
         op_write_no_snp = !req.is_cluster;
@@ -210,26 +210,26 @@ module lse_hn_decide
         op_write_no_snp = !req.is_cluster;
         op_ptl          = 1'b1;
       end
-      REQ_WRITE_NO_SNP_FULL: op_write_no_snp = 1'b1;
+      REQ_WRITE_NO_SNP_FULL:                         op_write_no_snp = 1'b1;
       REQ_WRITE_NO_SNP_PTL: begin
         op_write_no_snp = 1'b1;
         op_ptl          = 1'b1;
       end
-      REQ_WRITE_UNIQUE_FULL: op_write_unique = 1'b1;
+      REQ_WRITE_UNIQUE_FULL:                         op_write_unique = 1'b1;
       REQ_WRITE_UNIQUE_PTL: begin
         op_write_unique = 1'b1;
         op_ptl          = 1'b1;
       end
-      REQ_MAKE_UNIQUE: op_make_unique = req.is_cluster;
-      REQ_CLEAN_SHARED: op_clean_shared = 1'b1;
-      REQ_CLEAN_INVALID, REQ_MAKE_INVALID: op_invalidate = 1'b1;
+      REQ_MAKE_UNIQUE:                               op_make_unique = req.is_cluster;
+      REQ_CLEAN_SHARED:                              op_clean_shared = 1'b1;
+      REQ_CLEAN_INVALID, REQ_MAKE_INVALID:           op_invalidate = 1'b1;
       REQ_WRITE_UNIQUE_FULL_STASH, REQ_ATOMIC_STORE: op_write_bad = 1'b1;
       REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: begin
         op_write_bad   = 1'b1;
         op_atomic_data = 1'b1;
       end
-      REQ_READ_ONCE: op_read_once = 1'b1;
-      default: ;
+      REQ_READ_ONCE:                                 op_read_once = 1'b1;
+      default:                                       ;
     endcase
     if (!req.is_cluster && (req.opcode == REQ_READ_SHARED || req.opcode == REQ_READ_CLEAN ||
                             req.opcode == REQ_READ_NOT_SHARED_DIRTY || req.opcode == REQ_READ_UNIQUE))
@@ -398,7 +398,6 @@ module lse_hn_decide
               nv.own_u     = 1'b1;
               nv.own_d     = 1'b0;
               nv.owner     = req.cluster;
-              sc_drop      = 1'b1;
             end else begin
               act.snoop    = 1'b1;
               act.snp_op   = SNP_MAKE_INVALID;
@@ -581,18 +580,17 @@ module lse_hn_decide
           act.rsp      = 1'b1;
           act.rsp_op   = RSP_COMP;
           act.rsp_resp = RESP_UC;
-          sc_drop      = 1'b1;
         end else if (op_clean_shared) begin
           if ((snoop.invalidated & owner_bit) != '0) begin
             nv.own_u = 1'b0;
             nv.own_d = 1'b0;
           end
-          nv.pres  = cur.pres & ~snoop.invalidated;
+          nv.pres = cur.pres & ~snoop.invalidated;
           nv.own_d = 1'b0;
           tag_invalidate = nv.pres == '0;
-          sf_wb_tag_en   = hit && nv.pres == '0;
+          sf_wb_tag_en = hit && nv.pres == '0;
           act.memwr = snoop.data && snoop.data_dirty;
-          cmo_done  = 1'b1;
+          cmo_done = 1'b1;
         end else if (op_invalidate) begin
           nv             = '0;
           tag_invalidate = 1'b1;

@@ -103,8 +103,8 @@ module lse_hn_pipe
 
   // A pass whose bank is written back in its lookup cycle is left out of this
   // round, which would otherwise cost a held pass on about one write in four.
-  logic       wb_bank_next;
-  logic [1:0] wb_bank;
+  logic                  wb_bank_next;
+  logic  [          1:0] wb_bank;
 
   always_comb begin
     arb_req = {vpass_req, pass_req};
@@ -455,7 +455,7 @@ module lse_hn_pipe
 
   // the bank busy in the next lookup cycle
   assign wb_bank_next = sf_wb_q || sc_wb_q;
-  assign wb_bank      = sf_wb_q ? sf_wb_set_q[1:0] : sc_wb_set_q[1:0];
+  assign wb_bank = sf_wb_q ? sf_wb_set_q[1:0] : sc_wb_set_q[1:0];
 
   // CACHE WRITE-BACK, L+5
   assign sc_wb_way = sc_wb_hit_way_q ? sc_hit_way_q : sc_vic_way;
@@ -576,8 +576,8 @@ module lse_hn_pipe
       copy_q       <= '0;
       copy_entry_q <= '0;
     end else begin
-      copy_q[5]       <= stage_q[4].valid && act_d.copy;
-      copy_entry_q[5] <= stage_q[4].entry;
+      copy_q[5]         <= stage_q[4].valid && act_d.copy;
+      copy_entry_q[5]   <= stage_q[4].entry;
       copy_q[7:6]       <= copy_q[6:5];
       copy_entry_q[7:6] <= copy_entry_q[6:5];
     end

@@ -78,20 +78,20 @@ module lse_hn_retry
   end
 
   // OWED GRANTS
-  logic [CountWidth+1:0] owed_total_q;
-  logic                  owed_push;
+  logic   [CountWidth+1:0] owed_total_q;
+  logic                    owed_push;
 
   // ADMISSION
   // A fresh request is admitted only when the free entries cover every grant
   // still owed to retried requesters, so it never takes an entry one of them
   // is waiting for. Admitting only while nobody waits let RetryAcks crowd out
   // the grants and kept the tracker nearly empty under load.
-  logic   fresh_admit;
-  logic   credit_admit;
-  logic   req_retry;
-  logic   grant_fire;
-  logic   grant_found;
-  class_t grant_class;
+  logic                    fresh_admit;
+  logic                    credit_admit;
+  logic                    req_retry;
+  logic                    grant_fire;
+  logic                    grant_found;
+  class_t                  grant_class;
 
   assign fresh_admit = req_flit.allow_retry &&
       (32'(avail) > 32'(others_short[req_class]) + 32'(owed_total_q));

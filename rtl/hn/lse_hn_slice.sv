@@ -89,8 +89,9 @@ module lse_hn_slice
   assign req_hdr_bad = req_q_valid && req_pop && req_hdr_parity(req_q_flit) != req_q_flit.hdr_par;
   assign rsp_hdr_bad = rsp_in_q.valid && rsp_hdr_parity(rsp_in_q.flit) != rsp_in_q.flit.hdr_par;
   assign dat_hdr_bad = dat_pop && dat_hdr_parity(dat_head.flit) != dat_head.flit.hdr_par;
-  assign dat_byte_bad = dat_head.valid ?
-      (data_byte_parity(dat_head.flit.data) ^ dat_head.flit.data_par) : '0;
+  assign dat_byte_bad = dat_head.valid ? (data_byte_parity(
+      dat_head.flit.data
+  ) ^ dat_head.flit.data_par) : '0;
 
   always_comb begin
     for (int g = 0; g < GranulesPerBeat; g++) dat_par_poison[g] = |dat_byte_bad[8*g+:8];

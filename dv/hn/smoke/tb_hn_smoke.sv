@@ -7,7 +7,7 @@ module tb;
   parameter int unsigned RandomOps = 400;
 
   localparam int unsigned Clusters = 4;
-  localparam int unsigned Lines = 28;
+  localparam int unsigned Lines = 36;
   localparam node_id_t HomeId = 7'h02;
 
   function automatic logic [15:0][6:0] cluster_ids();
@@ -180,26 +180,27 @@ module tb;
   endfunction
 
   // CLUSTER MODELS
-  state_e         cstate            [Clusters] [Lines];
-  logic    [63:0] cdata             [Clusters] [Lines];
-  bit             pend              [Clusters] [Lines];
-  req_op_e        pend_op           [Clusters] [Lines];
-  bit             retried           [Clusters] [Lines];
-  int             pcredits          [Clusters];
-  int             beats             [Clusters] [Lines];
-  logic    [63:0] rx_value          [Clusters] [Lines];
-  resp_e          rx_resp           [Clusters] [Lines];
-  bit             rx_poison         [Clusters] [Lines];
-  int             snoops_seen       [Clusters];
-  int             retry_acks = 0;
-  int             pcrd_grants = 0;
-  int             snp_fwd_count = 0;
-  int             mem_reads = 0;
-  int             mem_writes = 0;
-  logic    [63:0] pend_wr_value     [Clusters] [Lines];
+  state_e          cstate                                                  [Clusters] [Lines];
+  logic     [63:0] cdata                                                   [Clusters] [Lines];
+  bit              pend                                                    [Clusters] [Lines];
+  req_op_e         pend_op                                                 [Clusters] [Lines];
+  bit              retried                                                 [Clusters] [Lines];
+  int              pcredits                                                [Clusters];
+  int              beats                                                   [Clusters] [Lines];
+  logic     [63:0] rx_value                                                [Clusters] [Lines];
+  resp_e           rx_resp                                                 [Clusters] [Lines];
+  bit              rx_poison                                               [Clusters] [Lines];
+  int              snoops_seen                                             [Clusters];
+  int              retry_acks = 0;
+  int              pcrd_grants = 0;
+  int              snp_fwd_count = 0;
+  int              mem_reads = 0;
+  int              mem_writes = 0;
+  logic     [63:0] pend_wr_value                                           [Clusters] [Lines];
+  byte_en_t        ptl_byte_en = '1;  // byte enables of partial write data
 
   function automatic txn_id_t txn_of(int c, int l);
-    return txn_id_t'((c << 5) | l);
+    return txn_id_t'((c << 6) | l);
   endfunction
 
   task automatic send_req(int c, int l, req_op_e op, bit allow_retry);
@@ -214,7 +215,8 @@ module tb;
     f.qos = 4'h8;
     f.pcrd_type = 2'd2;
     f.snp_attr = 1'b1;
-    f.exp_comp_ack = op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_CLEAN, REQ_CLEAN_UNIQUE};
+    f.exp_comp_ack = op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_CLEAN, REQ_CLEAN_UNIQUE,
+                                REQ_MAKE_UNIQUE};
     f.hdr_par = req_hdr_parity(f);
     q_req.push_back(f);
   endtask
@@ -268,7 +270,8 @@ module tb;
       check(0, "snoop for an unknown line");
       return;
     end
-    wb_pending = pend[c][l] && pend_op[c][l] inside {REQ_WRITE_BACK_FULL, REQ_WRITE_EVICT_FULL};
+    wb_pending = pend[c][l] &&
+        pend_op[c][l] inside {REQ_WRITE_BACK_FULL, REQ_WRITE_EVICT_FULL, REQ_WRITE_BACK_PTL};
     if (cstate[c][l] == I) begin
       q_rsp.push_back(make_rsp(ClusterIds[c], home, s.txn_id, RSP_SNP_RESP, RESP_I));
     end else if (wb_pending || s.opcode inside {SNP_UNIQUE, SNP_CLEAN_INVALID}) begin
@@ -281,6 +284,22 @@ module tb;
         q_rsp.push_back(make_rsp(ClusterIds[c], home, s.txn_id, RSP_SNP_RESP, RESP_I));
       end
       cstate[c][l] = I;
+    end else if (s.opcode == SNP_MAKE_INVALID) begin
+      q_rsp.push_back(make_rsp(ClusterIds[c], home, s.txn_id, RSP_SNP_RESP, RESP_I));
+      cstate[c][l] = I;
+    end else if (s.opcode == SNP_CLEAN_SHARED) begin
+      // a dirty copy is cleaned and its data returned, the copy is kept
+      if (cstate[c][l] inside {UD, SD}) begin
+        resp_e keep = (cstate[c][l] == UD) ? RESP_UC_PD : RESP_SC_PD;
+        for (int b = 0; b < 2; b++)
+        q_dat.push_back(make_dat(
+                        ClusterIds[c], home, s.txn_id, DAT_SNP_RESP_DATA, keep, b[0], cdata[c][l]));
+        cstate[c][l] = (cstate[c][l] == UD) ? UC : SC;
+      end else begin
+        q_rsp.push_back(
+            make_rsp(
+            ClusterIds[c], home, s.txn_id, RSP_SNP_RESP, cstate[c][l] == UC ? RESP_UC : RESP_SC));
+      end
     end else if (s.opcode inside {SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_NOT_SHARED_DIRTY_FWD, SNP_UNIQUE_FWD}) begin
       int t = cluster_of(s.fwd_nid);
       resp_e give;
@@ -319,7 +338,7 @@ module tb;
   endtask
 
   task automatic cluster_dat(int c, dat_flit_t d);
-    int l = d.txn_id & 5'h1f;
+    int l = d.txn_id & 6'h3f;
     check(d.tgt_id == ClusterIds[c], "data flit to the wrong cluster");
     // a CleanUnique whose copy was taken meanwhile is answered with data
     check(
@@ -356,7 +375,7 @@ module tb;
   endtask
 
   task automatic cluster_rsp(int c, rsp_flit_t r);
-    int l = r.txn_id & 5'h1f;
+    int l = r.txn_id & 6'h3f;
     case (r.opcode)
       RSP_RETRY_ACK: begin
         retry_acks++;
@@ -369,7 +388,12 @@ module tb;
       end
       RSP_COMP: begin
         check(pend[c][l], "Comp with no request");
-        if (pend_op[c][l] == REQ_CLEAN_UNIQUE) begin
+        if (pend_op[c][l] == REQ_MAKE_UNIQUE) begin
+          check(r.resp == RESP_UC && r.comp_ack_req, "MakeUnique completes with Comp UC");
+          cstate[c][l] = UC;
+          q_rsp.push_back(make_rsp(ClusterIds[c], r.src_id, txn_id_t'(r.dbid), RSP_COMP_ACK, RESP_I
+                          ));
+        end else if (pend_op[c][l] == REQ_CLEAN_UNIQUE) begin
           cstate[c][l] = (cstate[c][l] == SD) ? UD : UC;
           q_rsp.push_back(make_rsp(ClusterIds[c], r.src_id, txn_id_t'(r.dbid), RSP_COMP_ACK, RESP_I
                           ));
@@ -378,31 +402,40 @@ module tb;
       end
       RSP_COMP_DBID_RESP: begin
         check(pend[c][l], "CompDBIDResp with no request");
-        if (pend_op[c][l] inside {REQ_WRITE_BACK_FULL, REQ_WRITE_EVICT_FULL}) begin
-          for (int b = 0; b < 2; b++)
-          q_dat.push_back(make_dat(
-                          ClusterIds[c],
-                          r.src_id,
-                          txn_id_t'(r.dbid),
-                          DAT_COPY_BACK_WR_DATA,
-                          copy_back_resp(
-                              cstate[c][l]
-                          ),
-                          b[0],
-                          cdata[c][l]
-                          ));
+        if (pend_op[c][l] inside {REQ_WRITE_BACK_FULL, REQ_WRITE_EVICT_FULL, REQ_WRITE_BACK_PTL}) begin
+          for (int b = 0; b < 2; b++) begin
+            dat_flit_t d = make_dat(
+                ClusterIds[c],
+                r.src_id,
+                txn_id_t'(r.dbid),
+                DAT_COPY_BACK_WR_DATA,
+                copy_back_resp(
+                    cstate[c][l]
+                ),
+                b[0],
+                cdata[c][l]
+            );
+            if (pend_op[c][l] == REQ_WRITE_BACK_PTL) d.byte_en = ptl_byte_en;
+            d.hdr_par = dat_hdr_parity(d);
+            q_dat.push_back(d);
+          end
           cstate[c][l] = I;
         end else begin
-          for (int b = 0; b < 2; b++)
-          q_dat.push_back(make_dat(
-                          ClusterIds[c],
-                          r.src_id,
-                          txn_id_t'(r.dbid),
-                          DAT_NON_COPY_BACK_WR_DATA,
-                          RESP_I,
-                          b[0],
-                          pend_wr_value[c][l]
-                          ));
+          for (int b = 0; b < 2; b++) begin
+            dat_flit_t d = make_dat(
+                ClusterIds[c],
+                r.src_id,
+                txn_id_t'(r.dbid),
+                DAT_NON_COPY_BACK_WR_DATA,
+                RESP_I,
+                b[0],
+                pend_wr_value[c][l]
+            );
+            if (pend_op[c][l] inside {REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_PTL})
+              d.byte_en = ptl_byte_en;
+            d.hdr_par = dat_hdr_parity(d);
+            q_dat.push_back(d);
+          end
         end
         pend[c][l] = 1'b0;
       end
@@ -684,6 +717,134 @@ module tb;
     wait_quiet();
   endtask
 
+  // PARTIAL WRITES
+  // The byte enables cover one half of every granule, so the merged line is
+  // still one 64-bit value repeated.
+  localparam byte_en_t LowHalves = 32'h0f0f0f0f;
+  localparam byte_en_t HighHalves = 32'hf0f0f0f0;
+
+  function automatic logic [63:0] merge_value(logic [63:0] old, logic [63:0] new_value,
+                                              byte_en_t be);
+    logic [63:0] merged = old;
+    for (int i = 0; i < 8; i++) if (be[i]) merged[8*i+:8] = new_value[8*i+:8];
+    return merged;
+  endfunction
+
+  // earlier tests may leave copies of the lines, so every cluster drops them
+  task automatic release_lines(int first, int last);
+    for (int l = first; l <= last; l++) begin
+      for (int c = 0; c < Clusters; c++) begin
+        if (cstate[c][l] inside {UD, SD}) run(c, l, REQ_WRITE_BACK_FULL);
+        else if (cstate[c][l] != I) run(c, l, REQ_EVICT);
+      end
+    end
+    wait_quiet();
+  endtask
+
+  task automatic test_partial_writes();
+    logic [63:0] w;
+    logic [63:0] old_value;
+    release_lines(28, 35);
+    // WriteNoSnpPtl to a line the home has never cached: merged with memory
+    ptl_byte_en = LowHalves;
+    w = 64'h1111_2222_3333_4444;
+    pend_wr_value[1][28] = w;
+    golden[28] = merge_value(golden[28], w, LowHalves);
+    run(1, 28, REQ_WRITE_NO_SNP_PTL);
+    wait_quiet();
+    check(mem_read(line_addr[28]) == golden[28], "WriteNoSnpPtl merged with the home's copy");
+    run(2, 28, REQ_READ_SHARED);
+    // WriteUniquePtl over a dirty system cache copy
+    run(0, 29, REQ_READ_UNIQUE);
+    store(0, 29);
+    run(0, 29, REQ_WRITE_BACK_FULL);
+    wait_quiet();
+    ptl_byte_en = HighHalves;
+    w = 64'h5555_6666_7777_8888;
+    pend_wr_value[1][29] = w;
+    golden[29] = merge_value(golden[29], w, HighHalves);
+    run(1, 29, REQ_WRITE_UNIQUE_PTL);
+    wait_quiet();
+    check(mem_read(line_addr[29]) == golden[29], "WriteUniquePtl merged with the dirty cache line");
+    run(2, 29, REQ_READ_SHARED);
+    // WriteUniquePtl over dirty snoop data of a UD owner
+    run(0, 30, REQ_READ_UNIQUE);
+    store(0, 30);
+    ptl_byte_en = LowHalves;
+    w = 64'h9999_aaaa_bbbb_cccc;
+    pend_wr_value[1][30] = w;
+    golden[30] = merge_value(golden[30], w, LowHalves);
+    run(1, 30, REQ_WRITE_UNIQUE_PTL);
+    check(cstate[0][30] == I, "WriteUniquePtl invalidates the owner");
+    wait_quiet();
+    check(mem_read(line_addr[30]) == golden[30],
+          "WriteUniquePtl merged with the snooped dirty line");
+    run(3, 30, REQ_READ_SHARED);
+    // WriteBackPtl after MakeUnique: only the enabled bytes replace the home's copy
+    run(0, 31, REQ_MAKE_UNIQUE);
+    check(cstate[0][31] == UC, "MakeUnique of an idle line grants UC");
+    old_value = golden[31];
+    store(0, 31);
+    ptl_byte_en = LowHalves;
+    golden[31]  = merge_value(old_value, cdata[0][31], LowHalves);
+    run(0, 31, REQ_WRITE_BACK_PTL);
+    wait_quiet();
+    run(2, 31, REQ_READ_SHARED);
+    ptl_byte_en = '1;
+    wait_quiet();
+  endtask
+
+  // MAKEUNIQUE AND CACHE MAINTENANCE
+  task automatic test_maintenance();
+    int s1;
+    int s2;
+    release_lines(28, 35);
+    // MakeUnique invalidates every sharer before the unique grant
+    run(1, 32, REQ_READ_SHARED);
+    run(2, 32, REQ_READ_SHARED);
+    wait_quiet();
+    s1 = snoops_seen[1];
+    s2 = snoops_seen[2];
+    run(3, 32, REQ_MAKE_UNIQUE);
+    check(snoops_seen[1] == s1 + 1 && snoops_seen[2] == s2 + 1, "MakeUnique snoops both sharers");
+    check(cstate[1][32] == I && cstate[2][32] == I && cstate[3][32] == UC,
+          "MakeUnique leaves one UC copy");
+    store(3, 32);
+    run(0, 32, REQ_READ_SHARED);
+    wait_quiet();
+    // CleanShared takes the owner's dirty data to memory and leaves it clean
+    run(0, 33, REQ_READ_UNIQUE);
+    store(0, 33);
+    run(1, 33, REQ_CLEAN_SHARED);
+    wait_quiet();
+    check(cstate[0][33] == UC, "CleanShared leaves the owner clean");
+    check(mem_read(line_addr[33]) == golden[33], "CleanShared writes the snooped dirty data");
+    // CleanShared of a dirty system cache line writes it to memory
+    store(0, 33);
+    run(0, 33, REQ_WRITE_BACK_FULL);
+    wait_quiet();
+    check(mem_read(line_addr[33]) != golden[33], "written-back line held dirty in the cache");
+    run(1, 33, REQ_CLEAN_SHARED);
+    wait_quiet();
+    check(mem_read(line_addr[33]) == golden[33], "CleanShared writes the dirty cache line");
+    run(2, 33, REQ_READ_SHARED);
+    // CleanInvalid takes the dirty data to memory and invalidates every copy
+    run(2, 34, REQ_READ_UNIQUE);
+    store(2, 34);
+    run(1, 34, REQ_CLEAN_INVALID);
+    wait_quiet();
+    check(cstate[2][34] == I, "CleanInvalid invalidates the owner");
+    check(mem_read(line_addr[34]) == golden[34], "CleanInvalid writes the dirty data");
+    run(3, 34, REQ_READ_SHARED);
+    // MakeInvalid drops the copies and the dirty cache line without writing
+    run(0, 35, REQ_READ_SHARED);
+    run(1, 35, REQ_READ_SHARED);
+    run(3, 35, REQ_MAKE_INVALID);
+    wait_quiet();
+    check(cstate[0][35] == I && cstate[1][35] == I, "MakeInvalid invalidates the sharers");
+    wait_quiet();
+  endtask
+
   task automatic test_evict();
     int s1;
     run(3, 2, REQ_READ_SHARED);
@@ -810,8 +971,9 @@ module tb;
     string name;
     xp_hn_cfg = '0;
     for (int l = 0; l < Lines; l++) begin
-      // lines 8 and up share one filter set
-      line_addr[l] = (l < 8) ? line_addr_t'(42'h1000 + l * 5) : line_addr_t'(42'h20000 + (l - 8) * SfSetsP);
+      // lines 8 to 27 share one filter set
+      line_addr[l] = (l < 8) ? line_addr_t'(42'h1000 + l * 5) :
+          (l >= 28) ? line_addr_t'(42'h3000 + l * 7) : line_addr_t'(42'h20000 + (l - 8) * SfSetsP);
       golden[l] = init_value(line_addr[l]);
       for (int c = 0; c < Clusters; c++) begin
         cstate[c][l] = I;
@@ -837,6 +999,8 @@ module tb;
     if (name == "all" || name == "sfevict") test_filter_eviction();
     if (name == "retry") test_random(RandomOps, 4);
     if (name == "all" || name == "latency") test_hit_latency();
+    if (name == "all" || name == "partial") test_partial_writes();
+    if (name == "all" || name == "maintenance") test_maintenance();
 
     $display(
         "snoops %0d %0d %0d %0d, forwards %0d, memory reads %0d writes %0d, retries %0d, grants %0d",
