@@ -54,3 +54,22 @@ test-hn-arrays:
 	  echo "verilator $$name: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -1)"; \
 	done
 	@bash dv/bin/log_summary.sh $(HN_ARRAYS_LOGS)/*.log
+
+# One configuration of each array in the simulator, for the arrays' mutants.
+HN_ARRAYS_UNIT := tags_512:tb_sc_tags:Sets=512 sf_small:tb_sf_array:Sets=2048,Clusters=4 \
+  data_64:tb_sc_data:Sets=64 plru_4:tb_plru:Sets=4
+
+.PHONY: test-hn-arrays-unit
+
+test-hn-arrays-unit:
+	@mkdir -p $(HN_ARRAYS_LOGS)/unit
+	@rm -f $(HN_ARRAYS_LOGS)/unit/*.log
+	@for item in $(HN_ARRAYS_UNIT); do \
+	  IFS=: read -r name bench params <<< "$$item"; \
+	  log=$(HN_ARRAYS_LOGS)/unit/sim_$$name.log; \
+	  gparams=$$(tr ',' '\n' <<< "$$params" | sed 's/^/-G /' | tr '\n' ' '); \
+	  $(SIM) $(SIM_FLAGS) -f dv/hn_arrays/rtl.f +incdir+dv/hn_arrays dv/hn_arrays/$$bench.sv \
+	    --top tb $$gparams --seed $(HN_ARRAYS_SEED) +seed=$(HN_ARRAYS_SEED) > $$log 2>&1 \
+	    || echo "0 passed, 1 failed (exit status $$?)" >> $$log; \
+	done
+	@bash dv/bin/log_summary.sh $(HN_ARRAYS_LOGS)/unit/*.log
