@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+
+import pathlib
+import re
+import sys
+
+FIELDS = [
+    ("top", "top"),
+    ("status", "status"),
+    ("cells", "cells"),
+    ("area_um2", "area"),
+    ("flops", "flops"),
+    ("macros", "macros"),
+    ("setup_slack_ps", "setup"),
+    ("setup_levels", "levels"),
+    ("setup_estimate_ps", "estimate"),
+    ("hold_slack_wc_ps", "hold wc"),
+    ("hold_slack_bc_ps", "hold bc"),
+    ("runtime_s", "time s"),
+]
+
+
+def read(path):
+    try:
+        return path.read_text()
+    except OSError:
+        return ""
+
+
+def results(folder):
+    values = {}
+    for line in read(folder / "results.rpt").splitlines():
+        match = re.match(r"(cells|registers|area|worst slack)\s+(\S+)", line)
+        if match:
+            values[match.group(1)] = match.group(2)
+    return values
+
+
+def worst_path(folder):
+    """Start, end and cell count of the first path of setup.rpt."""
+    text = read(folder / "setup.rpt")
+    end = re.search(r"^Endpoint (\S+), slack", text, re.M)
+    start = re.search(r"^Startpoint (\S+),", text, re.M)
+    if not end or not start:
+        return None, None, None
+    block = text[start.end():].split("\nEndpoint ")[0]
+    cells = [line for line in block.splitlines() if " -> " in line]
+    levels = max(len(cells) - 1, 0) if "/CLK" in start.group(1) else len(cells)
+    return start.group(1), end.group(1), levels
+
+
+def estimate(folder):
+    """Slack and latest path by the layout estimate (FLOW-040 and FLOW-046)."""
+    log = read(folder / "synth.log")
+    slack = None
+    met = re.search(r"FLOW-040\].*?met with (-?\d+) ps to spare", log)
+    missed = re.search(r"FLOW-040\].*?missed by (\d+) ps", log)
+    if met:
+        slack = met.group(1)
+    elif missed:
+        slack = "-" + missed.group(1)
+    path = re.search(r"FLOW-046\] the latest path runs from (\S+) to (\S+);", log)
+    return slack, path.groups() if path else (None, None)
+
+
+def group_slack(path):
+    """Worst slack over the clock groups of a slack_only report."""
+    # Recovery and removal are left out: reset nets have no buffer tree before layout.
+    slacks = [
+        float(match.group(2))
+        for match in re.finditer(r"^(\S+)\s+(-?\d+(?:\.\d+)?)\s*$", read(path), re.M)
+        if match.group(1) != "asynchronous"
+    ]
+    return f"{min(slacks):.1f}" if slacks else None
+
+
+def macros(folder, netlist):
+    """Black-box RAM instances by shape (words x width), from SV-071 notes of the log."""
+    shapes = {}
+    for match in re.finditer(
+        r"SV-071\] .*?: (\S+) stands for (\w+) #\(\.Width\(32'h([0-9a-f]+)\), \.Words\(32'h([0-9a-f]+)\)\)",
+        read(folder / "synth.log"),
+    ):
+        name, module, width, words = match.groups()
+        shapes[name] = f"{module} {int(words, 16)}x{int(width, 16)}"
+    count = {}
+    for line in read(netlist).splitlines():
+        match = re.match(r"\s*(lse_ram_\w+)\s", line)
+        if match:
+            shape = shapes.get(match.group(1), match.group(1))
+            count[shape] = count.get(shape, 0) + 1
+    return count
+
+
+def summary(folder, unit, top, status):
+    folder = pathlib.Path(folder)
+    values = results(folder)
+    start, end, levels = worst_path(folder)
+    hold_wc = group_slack(folder / "sta_hold_wc.rpt")
+    hold_bc = group_slack(folder / "sta_hold_bc.rpt")
+    setup_ideal = group_slack(folder / "sta_setup_wc.rpt")
+    setup = values.get("worst slack")
+    if setup not in (None, "none"):
+        setup = f"{float(setup):.1f}"
+    setup_estimate, (estimate_start, estimate_end) = estimate(folder)
+    boxes = macros(folder, folder / f"{top}.v")
+    runtime = read(folder / "time.txt").strip().splitlines()
+
+    problems = []
+    if status != "0":
+        problems.append(f"a step ended with status {status}")
+    checks = (
+        ("setup", setup),
+        ("setup estimate", setup_estimate),
+        ("hold wc", hold_wc),
+        ("hold bc", hold_bc),
+    )
+    for name, value in checks:
+        if value is None or value == "none":
+            problems.append(f"no {name} slack")
+        elif float(value) < 0:
+            problems.append(f"negative {name} slack")
+    verdict = "fail" if problems else "pass"
+
+    lines = [
+        f"unit {unit}",
+        f"top {top}",
+        f"status {verdict}" + (f" ({'; '.join(problems)})" if problems else ""),
+        f"cells {values.get('cells', '-')}",
+        f"area_um2 {values.get('area', '-')}",
+        f"flops {values.get('registers', '-')}",
+        f"macros {sum(boxes.values())}"
+        + (" (" + ", ".join(f"{k} {v}" for k, v in sorted(boxes.items())) + ")" if boxes else ""),
+        f"setup_slack_ps {setup if setup is not None else '-'}",
+        f"setup_start {start or '-'}",
+        f"setup_end {end or '-'}",
+        f"setup_levels {levels if levels is not None else '-'}",
+        f"setup_estimate_ps {setup_estimate or '-'}",
+        f"setup_estimate_start {estimate_start or '-'}",
+        f"setup_estimate_end {estimate_end or '-'}",
+        f"setup_slack_ideal_wires_ps {setup_ideal or '-'}",
+        f"hold_slack_wc_ps {hold_wc or '-'}",
+        f"hold_slack_bc_ps {hold_bc or '-'}",
+        f"runtime_s {runtime[-1].split()[0] if runtime else '-'}",
+    ]
+    (folder / "summary.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join("  " + line for line in lines))
+    return 0 if verdict == "pass" else 1
+
+
+def table(folder, units):
+    folder = pathlib.Path(folder)
+    rows = [["unit"] + [title for _, title in FIELDS]]
+    for unit in units:
+        values = {}
+        for line in read(folder / unit / "summary.txt").splitlines():
+            key, _, value = line.partition(" ")
+            values[key] = value
+        row = [unit]
+        for key, _ in FIELDS:
+            value = values.get(key, "-")
+            if key == "status":
+                value = value.split(" ")[0] if value != "-" else "not run"
+            if key == "macros":
+                value = value.split(" ")[0]
+            row.append(value)
+        rows.append(row)
+    widths = [max(len(row[i]) for row in rows) for i in range(len(rows[0]))]
+    for index, row in enumerate(rows):
+        print("  ".join(cell.ljust(widths[i]) for i, cell in enumerate(row)).rstrip())
+        if index == 0:
+            print("  ".join("-" * width for width in widths))
+    return 0
+
+
+if __name__ == "__main__":
+    if sys.argv[1] == "summary":
+        sys.exit(summary(*sys.argv[2:6]))
+    sys.exit(table(sys.argv[2], sys.argv[3:]))

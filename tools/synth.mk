@@ -1,0 +1,112 @@
+include syn/platform.mk
+include syn/units.mk
+
+SYN_DIR := $(BUILD_DIR)/syn
+SYN_THREADS ?= 4
+SYN_EFFORT ?= medium
+SYN_SDC := syn/lse.sdc
+SYN_RESET := rst_n
+
+GATESYN := gatesyn
+LAYPNR := laypnr
+EQCHECK := eqcheck
+
+.PHONY: synth synth-large synth-table equiv-xp
+
+# ONE UNIT
+# The netlist is timed again by laypnr at both corners for hold, which
+# synthesis does not time. The summary is written whatever the outcome, and the
+# target fails on a negative slack or a step that did not run.
+define synth_unit
+.PHONY: synth-$(1)
+synth-$(1):
+	@mkdir -p $(SYN_DIR)/$(1)
+	@rm -f $(SYN_DIR)/$(1)/summary.txt $(SYN_DIR)/$(1)/*.rpt $(SYN_DIR)/$(1)/*.v
+	@echo "synth $(1) ($($(1)_TOP))"
+	@status=0; \
+	SYN_UNIT=$(1) SYN_TOP=$($(1)_TOP) SYN_OUT=$(SYN_DIR)/$(1) \
+	SYN_FILES="$($(1)_FILES)" SYN_PARAMS="$($(1)_PARAMS)" \
+	SYN_MACROS="$(SYN_MACROS)" SYN_SDC=$(SYN_SDC) SYN_RESET=$(SYN_RESET) \
+	SYN_LIBS="$(ASAP7_WC_LIBS)" SYN_LEFS="$(ASAP7_LEFS)" \
+	SYN_WIRE_RC=$(ASAP7_WIRE_RC) SYN_DONT_USE="$(ASAP7_DONT_USE)" \
+	SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) SYN_STAGES=$(SYN_STAGES_$(1)) \
+	/usr/bin/time -f "%e s %M KB" -o $(SYN_DIR)/$(1)/time.txt \
+	  $(GATESYN) tools/synth.tcl > $(SYN_DIR)/$(1)/synth.log 2>&1 || status=$$$$?; \
+	if [ $$$$status -eq 0 ]; then \
+	  STA_WC_LIBS="$(ASAP7_WC_LIBS)" STA_BC_LIBS="$(ASAP7_BC_LIBS)" \
+	  STA_NETLISTS=$(SYN_DIR)/$(1)/$($(1)_TOP).v STA_TOP=$($(1)_TOP) \
+	  STA_SDC=$(SYN_SDC) STA_OUT=$(SYN_DIR)/$(1) \
+	  $(LAYPNR) -exit tools/netlist_sta.tcl > $(SYN_DIR)/$(1)/sta.log 2>&1 || status=$$$$?; \
+	fi; \
+	python3 tools/syn_summary.py summary $(SYN_DIR)/$(1) $(1) $($(1)_TOP) $$$$status
+endef
+
+# Inner stages guide the equivalence check; they leave the netlist unchanged.
+SYN_STAGES_lse_xp_corner := $(SYN_DIR)/lse_xp_corner/stages
+
+$(foreach unit,$(SYN_UNITS) $(SYN_WHOLE) $(SYN_LARGE),$(eval $(call synth_unit,$(unit))))
+
+# EVERY UNIT AND THE SMALL BUILD
+# Each unit runs even if an earlier one failed, so the table is complete.
+synth:
+	@failed=0; \
+	for unit in $(SYN_UNITS) $(SYN_WHOLE); do \
+	  $(MAKE) --no-print-directory synth-$$unit || failed=1; \
+	done; \
+	python3 tools/syn_summary.py table $(SYN_DIR) $(SYN_UNITS) $(SYN_WHOLE) | tee $(SYN_DIR)/table.txt; \
+	exit $$failed
+
+synth-table:
+	@python3 tools/syn_summary.py table $(SYN_DIR) $(SYN_UNITS) $(SYN_WHOLE) $(SYN_LARGE)
+
+# The large build is tried alone, under a time and a memory limit, so that it
+# cannot take a shared machine down with it.
+SYN_LARGE_LIMIT ?= 3600
+SYN_LARGE_MEMORY_KB ?= 14000000
+synth-large:
+	@status=0; \
+	ulimit -v $(SYN_LARGE_MEMORY_KB); \
+	timeout $(SYN_LARGE_LIMIT) $(MAKE) --no-print-directory synth-$(SYN_LARGE) || status=$$?; \
+	if [ $$status -eq 124 ]; then echo "synth $(SYN_LARGE): stopped after $(SYN_LARGE_LIMIT) s"; fi; \
+	exit $$status
+
+# EQUIVALENCE OF THE CORNER CROSSPOINT
+# eqcheck refuses inputs in its working folder and paths through links, so it
+# runs in the real folder with the netlist, stages and reference one level down.
+EQ_UNIT := lse_xp_corner
+EQ_DIR := $(SYN_DIR)/equiv_xp
+EQ_BUDGET_S ?= 1800
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+equiv-xp:
+	@test -f $(SYN_DIR)/$(EQ_UNIT)/lse_xp.v -a -d $(SYN_DIR)/$(EQ_UNIT)/stages \
+	  || $(MAKE) --no-print-directory synth-$(EQ_UNIT) || true
+	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
+	@cp $(SYN_DIR)/$(EQ_UNIT)/lse_xp.v $(EQ_DIR)/in/net.v
+	@cp -r $(SYN_DIR)/$(EQ_UNIT)/stages $(EQ_DIR)/in/stages
+	@$(GATESYN) ref --top lse_xp $(addprefix --lib ,$(ASAP7_WC_LIBS)) \
+	  $(addprefix --blackbox ,$(SYN_MACROS)) --boxes-by-parameters --ignore-assertions \
+	  $(foreach param,$($(EQ_UNIT)_PARAMS),-G "$(param)") \
+	  $(shell grep -hv -e '_chk\.sv' -e '_binds\?\.sv' $($(EQ_UNIT)_FILES)) \
+	  -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/ref.findings > $(EQ_DIR)/ref.log 2>&1
+	@{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: 'lse_xp'"; \
+	  echo "verilog_design2_top: 'lse_xp'"; \
+	  echo "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(ASAP7_WC_LIBS)))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(SYN_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	} > $(EQ_DIR)/job.yaml
+	@echo "eqcheck $(EQ_UNIT): log in $(EQ_DIR)/eqcheck.log"
+	@cd $(EQ_DIR) && status=0 && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; \
+	grep -h "Verdict" eqcheck.log || tail -5 eqcheck.log; \
+	exit $$status
