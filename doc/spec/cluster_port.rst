@@ -88,9 +88,18 @@ states what it sees.
        cluster's ``tgt_id``
    * - ``tgt_id`` of CompAck, write data and snoop responses
      - replaced by the home the port recorded
+   * - ``comp_ack_req`` of Comp, CompDBIDResp and CompData
+     - set when the request had ``exp_comp_ack`` set or the home itself asked
+       for a CompAck; the bit of a forwarded CompData is ignored
 
-Write data is always two beats, and so is every snoop response with data. A
-DVMOp is answered like a write (DBIDResp and Comp, then two data beats).
+Write data is always two beats, and so is every snoop response with data. The
+misc node completes a DVMOp with one Comp, and no data is sent for it.
+
+The port waits for a CompAck exactly when it delivered ``comp_ack_req`` set.
+A forwarded CompData is built by the snooped cluster, which cannot know
+whether the requester asked for a CompAck (a ReadOnce need not), so the port
+takes the answer from the request it recorded. A CleanUnique is complete
+after Comp or after both beats of CompData, whichever the home sends.
 
 Address map
 ~~~~~~~~~~~

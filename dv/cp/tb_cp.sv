@@ -696,6 +696,7 @@ module tb;
   } home_txn_t;
 
   home_txn_t home_by_dbid[int];
+  req_flit_t home_last_request;
   req_flit_t cl_req_expected[$];
   int home_next_dbid;
   bit home_auto;
@@ -869,6 +870,7 @@ module tb;
         continue;
       end
       home_requests++;
+      home_last_request = seen;
       if (home_auto) home_answer(seen);
     end
     while (xp_rsp_rx.size() > 0) begin
@@ -1368,6 +1370,12 @@ module tb;
     `WAIT_FOR(home_acks == 1 && home_write_beats == 4, 300, "owed CompAck and write data sent")
     check(xp_other_dat.size() == 4, "proxy write data recorded");
     foreach (xp_other_dat[i]) check(xp_other_dat[i].poison == '1, "proxy write data poisoned");
+    // the link must not reopen while the old read is open, or its CompData
+    // could complete a new read that reuses the TxnID
+    cfg_read(12'h304, value);
+    check(value[5] && !value[7], $sformatf("clear not allowed with a read in flight %08x", value));
+    cfg_write(12'h304, 32'h8000_0000);
+    check(cp_hn_isolate, "clear ignored with a read in flight");
     // the late read completes at the home; the port absorbs it and owes a CompAck
     acks_before = home_acks;
     begin
@@ -1780,6 +1788,96 @@ module tb;
     check(value[6:0] == 0, $sformatf("absorbed completions free their entries %08x", value));
   endtask
 
+
+  // TEST: COMPLETIONS THAT DECIDE THE COMPACK
+  // The home sends a completion itself, or the owner forwards one. A forwarded
+  // CompData carries the owner's guess of comp_ack_req, so only the request's
+  // ExpCompAck can tell whether a CompAck is owed.
+  function automatic dat_flit_t completion_beat(req_flit_t request, node_id_t source, int beat,
+                                                resp_e resp, bit ack_request);
+    dat_flit_t flit;
+    flit = '0;
+    flit.tgt_id = NodeId;
+    flit.src_id = source;
+    flit.txn_id = request.txn_id;
+    flit.home_nid = request.tgt_id;
+    flit.opcode = DAT_COMP_DATA;
+    flit.resp = resp;
+    flit.dbid = dbid_t'(9);
+    flit.data_id = 1'(beat);
+    flit.comp_ack_req = ack_request;
+    flit.byte_en = '1;
+    flit.data = random_data();
+    return seal_dat(flit);
+  endfunction
+
+  task automatic send_request_ack(req_op_e opcode, pa_t addr, bit exp_comp_ack);
+    cluster_request(opcode, addr);
+    cl_req_tx[$].exp_comp_ack = exp_comp_ack;
+    cl_req_tx[$] = seal_req(cl_req_tx[$]);
+    cl_req_expected.push_back(cl_req_tx[$]);
+  endtask
+
+  task automatic test_completion_forms();
+    logic [31:0] value;
+    req_flit_t request;
+    int acks;
+    test_name = "completion_forms";
+    reset_all(1);
+    cfg_write(12'h300, 32'd200);
+    home_auto = 0;
+    cl_auto_respond = 0;
+
+    // ReadOnce without ExpCompAck, forwarded by an owner that asks for one
+    send_request_ack(REQ_READ_ONCE, 48'h18_0000, 1'b0);
+    `WAIT_FOR(home_requests == 1, 100, "ReadOnce reaches the crosspoint")
+    request = home_last_request;
+    for (int b = 0; b < 2; b++)
+      xp_dat_tx.push_back(completion_beat(request, OtherCluster, b, RESP_I, 1'b1));
+    `WAIT_FOR(cl_dat_rx.size() == 2, 100, "forwarded ReadOnce data delivered")
+    foreach (cl_dat_rx[i])
+      check(!cl_dat_rx[i].comp_ack_req, "no CompAck asked of a ReadOnce without ExpCompAck");
+    cl_dat_rx.delete();
+    wait_cycles(300);
+    check(!cp_hn_isolate, "no CompAck timeout after a forwarded ReadOnce");
+    cfg_read(12'h308, value);
+    check(value[6:0] == 0, $sformatf("forwarded ReadOnce frees its entry %08x", value));
+
+    // ReadOnce with ExpCompAck, forwarded by an owner that does not ask
+    send_request_ack(REQ_READ_ONCE, 48'h18_0040, 1'b1);
+    `WAIT_FOR(home_requests == 2, 100, "second ReadOnce reaches the crosspoint")
+    request = home_last_request;
+    for (int b = 0; b < 2; b++)
+      xp_dat_tx.push_back(completion_beat(request, OtherCluster, b, RESP_I, 1'b0));
+    `WAIT_FOR(cl_dat_rx.size() == 2, 100, "second forwarded ReadOnce delivered")
+    check(cl_dat_rx[0].comp_ack_req && cl_dat_rx[1].comp_ack_req,
+          "CompAck asked of a ReadOnce with ExpCompAck");
+    cl_send_ack(int'(cl_dat_rx[1].dbid), cl_dat_rx[1].home_nid);
+    cl_dat_rx.delete();
+
+    // CleanUnique after the copy was lost, completed by CompData_UC from the home
+    send_request_ack(REQ_CLEAN_UNIQUE, 48'h18_0080, 1'b1);
+    `WAIT_FOR(home_requests == 3, 100, "CleanUnique reaches the crosspoint")
+    request = home_last_request;
+    for (int b = 0; b < 2; b++)
+      xp_dat_tx.push_back(completion_beat(request, request.tgt_id, b, RESP_UC, 1'b1));
+    `WAIT_FOR(cl_dat_rx.size() == 2, 100, "CleanUnique CompData delivered")
+    check(cl_dat_rx[1].comp_ack_req, "CompAck asked of the CleanUnique");
+    cl_send_ack(int'(cl_dat_rx[1].dbid), cl_dat_rx[1].home_nid);
+    cl_dat_rx.delete();
+    wait_cycles(20);
+    acks = 0;
+    foreach (xp_other_rsp[i])
+      if (xp_other_rsp[i].opcode == RSP_COMP_ACK && xp_other_rsp[i].txn_id == 10'd9) acks++;
+    check(acks == 2, $sformatf("two CompAcks reach the home with the DBID (%0d)", acks));
+    wait_cycles(300);
+    check(!cp_hn_isolate, "no timeout after the CompAcks");
+    cfg_read(12'h308, value);
+    check(value[6:0] == 0, $sformatf("every entry freed %08x", value));
+    cl_rsp_rx.delete();
+    common_end_checks();
+  endtask
+
   // RUN
   initial begin
     int seed;
@@ -1800,6 +1898,7 @@ module tb;
     test_timeout_bounds();
     test_link_faults();
     test_parity();
+    test_completion_forms();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "cluster port tests failed");
     $finish;

@@ -378,7 +378,7 @@ class lse_cluster_model;
     ref_model.check_read(index, txn.line, txn.data, txn.poison, txn.issue, txn.op.name());
     lines_read++;
     if (txn.op inside {REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY,
-                       REQ_READ_UNIQUE} && txn.err == RESP_ERR_OK) begin
+                       REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE} && txn.err == RESP_ERR_OK) begin
       cache_data[txn.line]   = txn.data;
       cache_poison[txn.line] = txn.poison;
       set_state(txn.line, comp_resp_state(flit.resp));
@@ -405,113 +405,121 @@ class lse_cluster_model;
     if (wb_pending) wb_snoop_races++;
     lse_dv_cov::sample_snoop(snoop.opcode, prior, wb_pending, line_busy.exists(line));
 
-    case (snoop.opcode)
-      SNP_DVM_OP: begin
-        rsp_q.push_back(make_rsp(RSP_SNP_RESP, snoop.src_id, snoop.txn_id));
-        return;
-      end
-      SNP_SHARED, SNP_CLEAN, SNP_NOT_SHARED_DIRTY: begin
-        if (is_dirty(prior)) begin
-          with_data = 1;
-          if (snoop.opcode == SNP_SHARED && !snoop.do_not_go_to_sd && rng.chance(50)) begin
-            final_state = CL_SD;
-            resp = RESP_SD;
-          end else begin
-            final_state = CL_SC;
-            resp = RESP_SC_PD;
-          end
-        end else if (prior != CL_I) begin
-          final_state = CL_SC;
-          resp = RESP_SC;
-          with_data = snoop.ret_to_src;
+    // A holder with a WriteBackFull or WriteEvictFull outstanding goes to I,
+    // returns dirty data to the home and never forwards (home rules).
+    if (wb_pending && snoop.opcode != SNP_DVM_OP) begin
+      final_state = CL_I;
+      with_data = is_dirty(prior) || (prior != CL_I && snoop.ret_to_src);
+      resp = is_dirty(prior) ? RESP_I_PD : RESP_I;
+    end else
+      case (snoop.opcode)
+        SNP_DVM_OP: begin
+          rsp_q.push_back(make_rsp(RSP_SNP_RESP, snoop.src_id, snoop.txn_id));
+          return;
         end
-      end
-      SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_UNIQUE_STASH: begin
-        final_state = CL_I;
-        if (is_dirty(prior)) begin
-          with_data = 1;
-          resp = RESP_I_PD;
-        end else with_data = prior != CL_I && snoop.ret_to_src;
-      end
-      SNP_MAKE_INVALID, SNP_MAKE_INVALID_STASH: final_state = CL_I;
-      SNP_CLEAN_SHARED: begin
-        case (prior)
-          CL_UD: begin
-            final_state = CL_UC;
-            resp = RESP_UC_PD;
+        SNP_SHARED, SNP_CLEAN, SNP_NOT_SHARED_DIRTY: begin
+          if (is_dirty(prior)) begin
             with_data = 1;
-          end
-          CL_SD: begin
+            if (snoop.opcode == SNP_SHARED && !snoop.do_not_go_to_sd && rng.chance(50)) begin
+              final_state = CL_SD;
+              resp = RESP_SD;
+            end else begin
+              final_state = CL_SC;
+              resp = RESP_SC_PD;
+            end
+          end else if (prior != CL_I) begin
             final_state = CL_SC;
-            resp = RESP_SC_PD;
-            with_data = 1;
-          end
-          CL_UC:   resp = RESP_UC;
-          CL_SC:   resp = RESP_SC;
-          default: ;
-        endcase
-        if (!with_data && prior != CL_I) with_data = snoop.ret_to_src;
-      end
-      SNP_ONCE: begin
-        case (prior)
-          CL_UD, CL_SD: begin
-            final_state = CL_SD;
-            resp = RESP_SD;
-            with_data = 1;
-          end
-          CL_UC:   resp = RESP_UC;
-          CL_SC:   resp = RESP_SC;
-          default: ;
-        endcase
-        if (!with_data && prior != CL_I) with_data = snoop.ret_to_src;
-      end
-      SNP_STASH_UNIQUE, SNP_STASH_SHARED: begin
-        // stash declined, copy kept
-        case (prior)
-          CL_UC, CL_UD: resp = RESP_UC;
-          CL_SC: resp = RESP_SC;
-          CL_SD: resp = RESP_SD;
-          default: ;
-        endcase
-      end
-      SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_NOT_SHARED_DIRTY_FWD: begin
-        if (prior != CL_I) begin
-          forward = 1;
-          fwd = RESP_SC;
-          if (is_dirty(prior) && (snoop.opcode != SNP_SHARED_FWD || snoop.do_not_go_to_sd)) begin
-            final_state = CL_SC;
-            resp = RESP_SC_PD;
-            with_data = 1;
-          end else begin
-            final_state = is_dirty(prior) ? CL_SD : CL_SC;
-            resp = is_dirty(prior) ? RESP_SD : RESP_SC;
+            resp = RESP_SC;
             with_data = snoop.ret_to_src;
           end
         end
-      end
-      SNP_ONCE_FWD: begin
-        if (prior != CL_I) begin
-          forward = 1;
-          fwd = RESP_I;
+        SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_UNIQUE_STASH: begin
+          final_state = CL_I;
+          if (is_dirty(prior)) begin
+            with_data = 1;
+            resp = RESP_I_PD;
+          end else with_data = prior != CL_I && snoop.ret_to_src;
+        end
+        SNP_MAKE_INVALID, SNP_MAKE_INVALID_STASH: final_state = CL_I;
+        SNP_CLEAN_SHARED: begin
+          case (prior)
+            CL_UD: begin
+              final_state = CL_UC;
+              resp = RESP_UC_PD;
+              with_data = 1;
+            end
+            CL_SD: begin
+              final_state = CL_SC;
+              resp = RESP_SC_PD;
+              with_data = 1;
+            end
+            CL_UC:   resp = RESP_UC;
+            CL_SC:   resp = RESP_SC;
+            default: ;
+          endcase
+          if (!with_data && prior != CL_I) with_data = snoop.ret_to_src;
+        end
+        SNP_ONCE: begin
+          case (prior)
+            CL_UD, CL_SD: begin
+              final_state = CL_SD;
+              resp = RESP_SD;
+              with_data = 1;
+            end
+            CL_UC:   resp = RESP_UC;
+            CL_SC:   resp = RESP_SC;
+            default: ;
+          endcase
+          if (!with_data && prior != CL_I) with_data = snoop.ret_to_src;
+        end
+        SNP_STASH_UNIQUE, SNP_STASH_SHARED: begin
+          // stash declined, copy kept
           case (prior)
             CL_UC, CL_UD: resp = RESP_UC;
             CL_SC: resp = RESP_SC;
-            default: resp = RESP_SD;
+            CL_SD: resp = RESP_SD;
+            default: ;
           endcase
-          with_data = snoop.ret_to_src;
         end
-      end
-      SNP_UNIQUE_FWD: begin
-        if (prior != CL_I) begin
-          forward = 1;
-          fwd = is_dirty(prior) ? RESP_UD_PD : RESP_UC;
-          final_state = CL_I;
-          with_data = snoop.ret_to_src;
+        SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_NOT_SHARED_DIRTY_FWD: begin
+          if (prior != CL_I) begin
+            forward = 1;
+            fwd = RESP_SC;
+            if (is_dirty(prior) && (snoop.opcode != SNP_SHARED_FWD || snoop.do_not_go_to_sd)) begin
+              final_state = CL_SC;
+              resp = RESP_SC_PD;
+              with_data = 1;
+            end else begin
+              final_state = is_dirty(prior) ? CL_SD : CL_SC;
+              resp = is_dirty(prior) ? RESP_SD : RESP_SC;
+              with_data = snoop.ret_to_src;
+            end
+          end
         end
-      end
-      default:
-      lse_report::fail($sformatf("cluster %0d got reserved snoop opcode %0h", index, snoop.opcode));
-    endcase
+        SNP_ONCE_FWD: begin
+          if (prior != CL_I) begin
+            forward = 1;
+            fwd = RESP_I;
+            case (prior)
+              CL_UC, CL_UD: resp = RESP_UC;
+              CL_SC: resp = RESP_SC;
+              default: resp = RESP_SD;
+            endcase
+            with_data = snoop.ret_to_src;
+          end
+        end
+        SNP_UNIQUE_FWD: begin
+          if (prior != CL_I) begin
+            forward = 1;
+            fwd = is_dirty(prior) ? RESP_UD_PD : RESP_UC;
+            final_state = CL_I;
+            with_data = snoop.ret_to_src;
+          end
+        end
+        default:
+        lse_report::fail($sformatf("cluster %0d got reserved snoop opcode %0h", index, snoop.opcode
+                         ));
+      endcase
 
     begin
       dv_data_t   data = prior == CL_I ? '0 : cache_data[line];
@@ -630,6 +638,7 @@ class lse_cluster_model;
         started++;
       end
     end
+    if (stop) return;
     lse_report::check(
         outstanding() == 0, $sformatf(
         "cluster %0d: %0d requests still open after %0d cycles", index, outstanding(), timeout));

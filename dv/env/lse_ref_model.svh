@@ -402,7 +402,9 @@ class lse_ref_model;
         !rec.awaiting_resend, $sformatf(
         "cluster %0d TxnID %0h: CompData while waiting to resend", cluster, flit.txn_id));
     note_home(rec, flit.home_nid, what);
-    lse_report::check(op_has_comp_data(rec.req.opcode), $sformatf(
+    // CleanUnique gets CompData_UC once its copy was invalidated (home rules)
+    lse_report::check(op_has_comp_data(rec.req.opcode) || rec.req.opcode == REQ_CLEAN_UNIQUE,
+                      $sformatf(
                       "cluster %0d TxnID %0h %s: CompData is not its completion",
                       cluster,
                       flit.txn_id,
@@ -477,6 +479,7 @@ class lse_ref_model;
     req_op_e op = rec.req.opcode;
     bit done;
     if (op_is_read(op)) done = rec.beats == 2'b11;
+    else if (op == REQ_CLEAN_UNIQUE) done = rec.comps == 1 || rec.beats == 2'b11;
     else if (op == REQ_ATOMIC_STORE || op_is_write(op) || op_is_copyback(op))
       done = rec.comps == 1 && rec.dbids == 1 && rec.data_sent;
     else if (op_is_atomic(op)) done = rec.dbids == 1 && rec.beats == 2'b11 && rec.data_sent;

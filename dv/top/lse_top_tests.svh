@@ -896,5 +896,7 @@ task automatic test_throughput();
       rate);
   lse_report::check(rate >= 0.8, $sformatf("throughput %0.3f lines per cycle, target 0.8", rate));
   for (int i = 0; i < Clusters; i++) cluster[i].stop = 1;
-  expect_idle_at_end = 0;
+
+  // requests open at the stop must still complete
+  wait_idle(20000);
 endtask

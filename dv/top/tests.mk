@@ -11,7 +11,8 @@ TOP_TESTS_SLICE := coherent sharing evict_wb random retry backpressure reset_mid
 TOP_TESTS := $(TOP_TESTS_BASIC) $(TOP_TESTS_SLICE)
 
 # Tests expected to pass now. A test joins this list once it passes and stays.
-TOP_TESTS_PASSING := startup unmapped link domain dvm_sync
+TOP_TESTS_PASSING := startup unmapped link domain dvm_sync coherent sharing evict_wb retry \
+  mem_errors snoop_wb_race backinv_race retry_leave latency
 
 .PHONY: test-top test-top-all test-dv-env test-top-coverage
 

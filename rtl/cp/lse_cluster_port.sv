@@ -361,6 +361,9 @@ module lse_cluster_port
   txn_id_t xp_rsp_lookup_txn;
   logic xp_dat_update;
   txn_id_t xp_dat_lookup_txn;
+  logic xp_rsp_lookup_exp_ack;
+  logic xp_dat_lookup_exp_ack;
+  logic xp_dat_home_ack;  // CompData from the home itself asks for a CompAck
   logic cl_ack_valid;
   node_id_t cl_ack_home;
   dbid_t cl_ack_dbid;
@@ -398,6 +401,7 @@ module lse_cluster_port
       .alloc_txn           (up_req_head.txn_id),
       .alloc_class         (req_class),
       .alloc_qos           (up_req_head.qos),
+      .alloc_exp_ack       (up_req_head.exp_comp_ack),
       .rsp_update_valid    (xp_rsp_update),
       .rsp_update_index    (xp_rsp_head.txn_id[ReqIndexWidth-1:0]),
       .rsp_update_opcode   (xp_rsp_head.opcode),
@@ -405,13 +409,15 @@ module lse_cluster_port
       .rsp_update_dbid     (xp_rsp_head.dbid),
       .rsp_update_comp_ack (xp_rsp_head.comp_ack_req),
       .rsp_lookup_txn      (xp_rsp_lookup_txn),
+      .rsp_lookup_exp_ack  (xp_rsp_lookup_exp_ack),
       .dat_update_valid    (xp_dat_update),
       .dat_update_index    (xp_dat_head.txn_id[ReqIndexWidth-1:0]),
       .dat_update_data_id  (xp_dat_head.data_id),
       .dat_update_home     (xp_dat_head.home_nid),
       .dat_update_dbid     (xp_dat_head.dbid),
-      .dat_update_comp_ack (xp_dat_head.comp_ack_req),
+      .dat_update_comp_ack (xp_dat_home_ack),
       .dat_lookup_txn      (xp_dat_lookup_txn),
+      .dat_lookup_exp_ack  (xp_dat_lookup_exp_ack),
       .ack_valid           (cl_ack_valid),
       .ack_index           (up_rsp_head.txn_id[ReqIndexWidth-1:0]),
       .ack_lookup_home     (cl_ack_home),
@@ -883,6 +889,7 @@ module lse_cluster_port
   rsp_flit_t xp_rsp_out_flit;
   txn_id_t xp_rsp_new_txn;
   dbid_t xp_rsp_new_dbid;
+  logic xp_rsp_new_ack;
   logic grant_blocked;
   logic [7:0] retries_waiting_q;
 
@@ -900,18 +907,26 @@ module lse_cluster_port
   assign grant_add = xp_rsp_pop && xp_rsp_is_grant && grant_slot_ready;
   assign down_rsp_spend = xp_rsp_deliver || (down_rsp_return && !xp_rsp_deliver);
 
+  // A completion asks for a CompAck when the home asks or the request did, so
+  // the cluster sees the same rule the request table applies.
   always_comb begin
     xp_rsp_new_txn  = xp_rsp_head.txn_id;
     xp_rsp_new_dbid = xp_rsp_head.dbid;
+    xp_rsp_new_ack  = xp_rsp_head.comp_ack_req;
     if (xp_rsp_is_request) begin
       xp_rsp_new_txn  = xp_rsp_lookup_txn;
       xp_rsp_new_dbid = dbid_t'(xp_rsp_head.txn_id[ReqIndexWidth-1:0]);
     end
+    if (xp_rsp_head.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP}) begin
+      xp_rsp_new_ack = xp_rsp_head.comp_ack_req || xp_rsp_lookup_exp_ack;
+    end
     xp_rsp_out_flit = xp_rsp_head;
     xp_rsp_out_flit.txn_id = xp_rsp_new_txn;
     xp_rsp_out_flit.dbid = xp_rsp_new_dbid;
+    xp_rsp_out_flit.comp_ack_req = xp_rsp_new_ack;
     xp_rsp_out_flit.hdr_par = xp_rsp_head.hdr_par ^ parity_delta10(
-        xp_rsp_head.txn_id, xp_rsp_new_txn) ^ parity_delta10(xp_rsp_head.dbid, xp_rsp_new_dbid);
+        xp_rsp_head.txn_id, xp_rsp_new_txn) ^ parity_delta10(xp_rsp_head.dbid, xp_rsp_new_dbid) ^
+        (xp_rsp_head.comp_ack_req ^ xp_rsp_new_ack);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -965,6 +980,7 @@ module lse_cluster_port
   dat_check_t xp_dat_check;
   txn_id_t xp_dat_new_txn;
   dbid_t xp_dat_new_dbid;
+  logic xp_dat_new_ack;
 
   assign xp_dat_is_comp_data = xp_dat_head.opcode == DAT_COMP_DATA;
   assign xp_dat_hdr_bad = xp_dat_head.hdr_par != dat_hdr_parity(xp_dat_head);
@@ -974,18 +990,26 @@ module lse_cluster_port
   assign xp_dat_update = xp_dat_pop && xp_dat_is_comp_data;
   assign down_dat_spend = xp_dat_deliver || (down_dat_return && !xp_dat_deliver);
 
+  // A forwarded CompData carries the owner's comp_ack_req, which it sets without
+  // knowing the request. Only the home's bit and the request's ExpCompAck count.
+  assign xp_dat_home_ack = xp_dat_head.comp_ack_req && (xp_dat_head.src_id == xp_dat_head.home_nid);
+
   always_comb begin
     xp_dat_new_txn  = xp_dat_head.txn_id;
     xp_dat_new_dbid = xp_dat_head.dbid;
+    xp_dat_new_ack  = xp_dat_head.comp_ack_req;
     if (xp_dat_is_comp_data) begin
       xp_dat_new_txn  = xp_dat_lookup_txn;
       xp_dat_new_dbid = dbid_t'(xp_dat_head.txn_id[ReqIndexWidth-1:0]);
+      xp_dat_new_ack  = xp_dat_home_ack || xp_dat_lookup_exp_ack;
     end
     xp_dat_rewritten_flit = xp_dat_head;
     xp_dat_rewritten_flit.txn_id = xp_dat_new_txn;
     xp_dat_rewritten_flit.dbid = xp_dat_new_dbid;
+    xp_dat_rewritten_flit.comp_ack_req = xp_dat_new_ack;
     xp_dat_rewritten_flit.hdr_par = xp_dat_head.hdr_par ^ parity_delta10(
-        xp_dat_head.txn_id, xp_dat_new_txn) ^ parity_delta10(xp_dat_head.dbid, xp_dat_new_dbid);
+        xp_dat_head.txn_id, xp_dat_new_txn) ^ parity_delta10(xp_dat_head.dbid, xp_dat_new_dbid) ^
+        (xp_dat_head.comp_ack_req ^ xp_dat_new_ack);
   end
 
   assign xp_dat_check = check_dat_data(xp_dat_rewritten_flit);

@@ -20,6 +20,7 @@ module lse_cp_req_table
     input  txn_id_t                     alloc_txn,
     input  req_class_t                  alloc_class,
     input  qos_t                        alloc_qos,
+    input  logic                        alloc_exp_ack,
 
     // responses from the fabric
     input  logic                      rsp_update_valid,
@@ -29,6 +30,7 @@ module lse_cp_req_table
     input  dbid_t                     rsp_update_dbid,
     input  logic                      rsp_update_comp_ack,
     output txn_id_t                   rsp_lookup_txn,
+    output logic                      rsp_lookup_exp_ack,
 
     input  logic                      dat_update_valid,
     input  logic     [IndexWidth-1:0] dat_update_index,
@@ -37,6 +39,7 @@ module lse_cp_req_table
     input  dbid_t                     dat_update_dbid,
     input  logic                      dat_update_comp_ack,
     output txn_id_t                   dat_lookup_txn,
+    output logic                      dat_lookup_exp_ack,
 
     // CompAck and write data from the cluster
     input  logic                      ack_valid,
@@ -77,6 +80,7 @@ module lse_cp_req_table
     txn_id_t    cl_txn;
     req_class_t cls;
     qos_t       qos;
+    logic       exp_ack;      // the request asked for a CompAck
     node_id_t   home;
     dbid_t      home_dbid;
     logic [1:0] data_beats;
@@ -119,7 +123,8 @@ module lse_cp_req_table
     logic write_ok;
     logic ack_ok;
     data_ok  = !e.cls.expects_data || (e.data_beats == 2'b11);
-    comp_ok  = !e.cls.expects_comp || e.comp_seen;
+    // CleanUnique may be completed by CompData instead of Comp
+    comp_ok  = !e.cls.expects_comp || e.comp_seen || (e.data_beats == 2'b11);
     write_ok = !e.cls.expects_dbid || (e.dbid_seen && e.write_beats == 2'b11);
     ack_ok   = !e.ack_owed || e.ack_done;
     return e.busy && (e.retried || (data_ok && comp_ok && write_ok && ack_ok));
@@ -140,6 +145,7 @@ module lse_cp_req_table
         entry_d[i].cl_txn = alloc_txn;
         entry_d[i].cls = alloc_class;
         entry_d[i].qos = alloc_qos;
+        entry_d[i].exp_ack = alloc_exp_ack;
       end
 
       if (rsp_update_valid && rsp_update_index == IndexWidth'(i) && entry_q[i].busy) begin
@@ -157,16 +163,19 @@ module lse_cp_req_table
           entry_d[i].home = rsp_update_home;
           entry_d[i].home_dbid = rsp_update_dbid;
           if (rsp_update_comp_ack) entry_d[i].ack_owed = 1'b1;
+          if (entry_q[i].exp_ack && rsp_update_opcode != RSP_DBID_RESP) begin
+            entry_d[i].ack_owed = 1'b1;
+          end
         end
       end
 
       if (dat_update_valid && dat_update_index == IndexWidth'(i) && entry_q[i].busy) begin
         entry_d[i].data_beats[dat_update_data_id] = 1'b1;
-        if (dat_update_comp_ack) begin
-          entry_d[i].ack_owed = 1'b1;
+        if (!entry_q[i].dbid_seen) begin
           entry_d[i].home = dat_update_home;
           entry_d[i].home_dbid = dat_update_dbid;
         end
+        if (dat_update_comp_ack || entry_q[i].exp_ack) entry_d[i].ack_owed = 1'b1;
       end
 
       if (ack_valid && ack_index == IndexWidth'(i)) entry_d[i].ack_done = 1'b1;
@@ -245,6 +254,8 @@ module lse_cp_req_table
   // READ PORTS
   assign rsp_lookup_txn = entry_q[rsp_update_index].cl_txn;
   assign dat_lookup_txn = entry_q[dat_update_index].cl_txn;
+  assign rsp_lookup_exp_ack = entry_q[rsp_update_index].exp_ack;
+  assign dat_lookup_exp_ack = entry_q[dat_update_index].exp_ack;
   assign ack_lookup_home = entry_q[ack_index].home;
   assign ack_lookup_dbid = entry_q[ack_index].home_dbid;
   assign write_lookup_home = entry_q[write_index].home;

@@ -343,6 +343,31 @@ module lse_mem_wr
     end
   end
 
+  // TABLE READS
+  // The table has 48 entries behind 6-bit indices. Every read is guarded in
+  // place, so an index past the end gives zero in simulation and in the
+  // netlist alike. Synthesis recognizes only the compare written at the read.
+  line_addr_t aw_line;
+  qos_t aw_qos;
+  logic aw_tail;
+  logic aw_match;
+  logic [BufferIndexWidth-1:0] aw_buffer;
+  node_id_t buffer_sel_home;
+  txn_id_t buffer_sel_txn_id;
+  qos_t buffer_sel_qos;
+
+  assign aw_line = (32'(aw_sel_index) < WriteRequests) ? req_line_q[aw_sel_index] : '0;
+  assign aw_qos = (32'(aw_sel_index) < WriteRequests) ? req_qos_q[aw_sel_index] : '0;
+  assign aw_tail = (32'(aw_sel_index) < WriteRequests) ? req_tail_q[aw_sel_index] : 1'b0;
+  assign aw_match = (32'(aw_sel_index) < WriteRequests) ? req_match[aw_sel_index] : 1'b0;
+  assign aw_buffer = (32'(aw_sel_index) < WriteRequests) ? req_buffer_q[aw_sel_index] : '0;
+  assign buffer_sel_home =
+      (32'(buffer_sel_index) < WriteRequests) ? req_home_q[buffer_sel_index] : '0;
+  assign buffer_sel_txn_id =
+      (32'(buffer_sel_index) < WriteRequests) ? req_txn_id_q[buffer_sel_index] : '0;
+  assign buffer_sel_qos =
+      (32'(buffer_sel_index) < WriteRequests) ? req_qos_q[buffer_sel_index] : '0;
+
   assign aw_space = !awvalid_q || mem_mp_awready;
   assign aw_issue = (|aw_req) && slot_cand_valid_q && aw_space && wq_ready;
 
@@ -357,14 +382,14 @@ module lse_mem_wr
   always_ff @(posedge clk) begin
     if (aw_issue) begin
       aw_q.id <= AxiIdWidth'(slot_cand_q);
-      aw_q.addr <= {req_line_q[aw_sel_index], LineOffsetWidth'(0)};
+      aw_q.addr <= {aw_line, LineOffsetWidth'(0)};
       aw_q.len <= 8'd1;
       aw_q.size <= 3'd5;
       aw_q.burst <= AxiBurstIncr;
       aw_q.lock <= 1'b0;
       aw_q.cache <= 4'b0011;
       aw_q.prot <= 3'b000;
-      aw_q.qos <= req_qos_q[aw_sel_index];
+      aw_q.qos <= aw_qos;
     end
   end
 
@@ -374,10 +399,20 @@ module lse_mem_wr
   // REQUEST TABLE UPDATE
   logic [RequestIndexWidth-1:0] dat_index;
   logic dat_known;
+  logic dat_entry_valid;
+  logic dat_entry_buffered;
+  logic [1:0] dat_entry_beats;
+  logic dat_entry_partial;
+  logic [BufferIndexWidth-1:0] dat_entry_buffer;
 
   assign dat_index = dat_wr_dbid[RequestIndexWidth-1:0];
+  assign dat_entry_valid = (32'(dat_index) < WriteRequests) ? req_valid_q[dat_index] : 1'b0;
+  assign dat_entry_buffered = (32'(dat_index) < WriteRequests) ? req_buffered_q[dat_index] : 1'b0;
+  assign dat_entry_beats = (32'(dat_index) < WriteRequests) ? req_beats_q[dat_index] : '0;
+  assign dat_entry_partial = (32'(dat_index) < WriteRequests) ? req_partial_q[dat_index] : 1'b0;
+  assign dat_entry_buffer = (32'(dat_index) < WriteRequests) ? req_buffer_q[dat_index] : '0;
   assign dat_known = dat_wr_valid && (dat_wr_dbid < DbidWidth'(WriteRequests)) &&
-      req_valid_q[dat_index] && req_buffered_q[dat_index] && !req_beats_q[dat_index][dat_wr_beat];
+      dat_entry_valid && dat_entry_buffered && !dat_entry_beats[dat_wr_beat];
   assign wr_dat_unknown = dat_wr_valid && !dat_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -444,14 +479,13 @@ module lse_mem_wr
       if (b_valid_q) slot_valid_q[b_index] <= 1'b0;
       if (aw_issue) begin
         slot_valid_q[slot_cand_q] <= 1'b1;
-        slot_tail_q[slot_cand_q] <= req_tail_q[aw_sel_index] &&
-            !(dec_wr_alloc && req_match[aw_sel_index]);
+        slot_tail_q[slot_cand_q]  <= aw_tail && !(dec_wr_alloc && aw_match);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (aw_issue) slot_line_q[slot_cand_q] <= req_line_q[aw_sel_index];
+    if (aw_issue) slot_line_q[slot_cand_q] <= aw_line;
   end
 
   // STAGING RAM
@@ -464,12 +498,12 @@ module lse_mem_wr
   byte_en_t dat_strb;
 
   always_comb begin
-    dat_strb = req_partial_q[dat_index] ? dat_wr_byte_en : '1;
+    dat_strb = dat_entry_partial ? dat_wr_byte_en : '1;
     if (dat_wr_cancel) dat_strb = '0;
   end
 
   assign stage_wr_en   = dat_known;
-  assign stage_wr_addr = {req_buffer_q[dat_index], dat_wr_beat};
+  assign stage_wr_addr = {dat_entry_buffer, dat_wr_beat};
   assign stage_wr_data = {dat_wr_data, dat_strb, dat_wr_poison};
 
   lse_ram_1r1w #(
@@ -498,7 +532,7 @@ module lse_mem_wr
       .clk(clk),
       .rst_n(rst_n),
       .wr_valid(aw_issue),
-      .wr_data(req_buffer_q[aw_sel_index]),
+      .wr_data(aw_buffer),
       .wr_ready(wq_ready),
       .rd_valid(wq_valid),
       .rd_data(wq_buffer),
@@ -620,9 +654,9 @@ module lse_mem_wr
   rsp_flit_t rsp_flit_q;
   rsp_flit_t rsp_flit;
 
-  assign rsp_push.home = req_home_q[buffer_sel_index];
-  assign rsp_push.txn_id = req_txn_id_q[buffer_sel_index];
-  assign rsp_push.qos = req_qos_q[buffer_sel_index];
+  assign rsp_push.home = buffer_sel_home;
+  assign rsp_push.txn_id = buffer_sel_txn_id;
+  assign rsp_push.qos = buffer_sel_qos;
   assign rsp_push.index = buffer_sel_index;
 
   // One entry per staging buffer, so the FIFO never refuses.
