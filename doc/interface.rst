@@ -567,6 +567,23 @@ model keeps it.
 The memory port behaviour (hazards, error handling) is in the memory port
 section.
 
+I/O bridges
+-----------
+
+The I/O bridges and the I/O home are not built yet, and their AXI4 ports are
+held idle (subordinate ``READY`` low, manager ``VALID`` low). The rules below
+are fixed now and bind their design.
+
+- A burst to a slice is split into line requests. The beats of one INCR or
+  WRAP burst that fall in one line become one request (ReadOnce, or
+  WriteUniqueFull or WriteUniquePtl with merged byte enables).
+- A burst to the I/O home or the misc node uses ReadNoSnp and WriteNoSnp with
+  device ordering. Every beat of a FIXED burst to these targets is its own
+  request, issued in beat order and never merged, so a FIFO register behind
+  the I/O home sees each beat once.
+- A bridge keeps at most one request per line in flight, and writes with one
+  AXI ID are made observable in issue order.
+
 .. include:: spec/page.rst
 
 .. include:: spec/home_rules.rst
