@@ -5,6 +5,14 @@ class hn_env;
   node_id_t         home_id;
   node_id_t         mem_ids        [$];
   int unsigned      clusters;
+  int unsigned      slices              = 2;
+  int unsigned      tracker_entries     = TrackerEntries;
+  bit               check_ids           = 1;  // identifier ranges of the slice
+  longint unsigned  ready_bound         = 514;  // cycles from reset release to hn_ready
+
+  // flits crossing the port, kept while a directed test asks for them
+  bit               logging             = 0;
+  hn_port_event_t   port_log       [$];
 
   hn_ref_model      ref_model;
   hn_requester      requesters     [$];
@@ -117,6 +125,43 @@ class hn_env;
       watch_first_dat = hn_report::cycle;
   endfunction
 
+  function void port_event(bit from_slice, int channel, node_id_t node, int opcode, int txn_id,
+                           pa_t addr);
+    hn_port_event_t event_record;
+    if (!logging) return;
+    event_record.cycle = hn_report::cycle;
+    event_record.from_slice = from_slice;
+    event_record.channel = channel;
+    event_record.node = node;
+    event_record.opcode = opcode;
+    event_record.txn_id = txn_id;
+    event_record.line = line_of(addr);
+    port_log.push_back(event_record);
+  endfunction
+
+  // first cycle of a matching flit at or after a cycle, or zero
+  function longint unsigned first_event(bit from_slice, int channel, node_id_t node, int opcode,
+                                        longint unsigned after = 0, int txn_id = -1);
+    foreach (port_log[i])
+    if (port_log[i].from_slice == from_slice && port_log[i].channel == channel &&
+          port_log[i].node == node && port_log[i].opcode == opcode && port_log[i].cycle >= after &&
+          (txn_id < 0 || port_log[i].txn_id == txn_id))
+      return port_log[i].cycle;
+    return 0;
+  endfunction
+
+  function void start_log();
+    port_log = {};
+    logging  = 1;
+  endfunction
+
+  // ISOLATION SIDEBAND
+  function void isolate(int r);
+    vif.cp_hn_isolate[r] <= 1'b1;
+    requesters[r].isolate();
+    count("cluster isolated");
+  endfunction
+
   // a snoop with no request of another requester on its line came from the home itself
   function bit other_request(line_addr_t line, int self);
     foreach (requesters[r]) if (r != self && requesters[r].busy(line)) return 1;
@@ -224,11 +269,57 @@ class hn_env;
       tick();
       waited++;
     end
-    hn_report::check(vif.hn_ready === 1'b1, $sformatf(
-                     "hn_ready not high %0d cycles after reset (sweep bound 2,048)", waited));
+    hn_report::check(vif.hn_ready === 1'b1 && waited <= ready_bound, $sformatf(
+                     "hn_ready after %0d cycles, bound %0d", waited, ready_bound));
     hn_report::note($sformatf("hn_ready after %0d cycles", waited));
     vif.noc_ready <= 1'b1;
     tick();
+  endtask
+
+  // CONFIGURATION ACCESS
+  task cfg_access(bit write, int unsigned offset, logic [31:0] wdata, logic [3:0] strb,
+                  output logic [31:0] rdata, output logic err);
+    int unsigned waited = 0;
+    vif.xp_hn_cfg <= '{
+        valid: 1'b1,
+        write: write,
+        offset: CfgOffsetWidth'(offset >> 2),
+        strb: strb,
+        wdata: wdata
+    };
+    tick();
+    vif.xp_hn_cfg <= '0;
+    while (vif.hn_xp_cfg.valid !== 1'b1 && waited < 64) begin
+      tick();
+      waited++;
+    end
+    hn_report::check(vif.hn_xp_cfg.valid === 1'b1, $sformatf(
+                     "no answer to the configuration access at 0x%03h", offset));
+    rdata = vif.hn_xp_cfg.rdata;
+    err   = vif.hn_xp_cfg.err;
+    tick();
+  endtask
+
+  task cfg_read(int unsigned offset, output logic [31:0] rdata);
+    logic err;
+    cfg_access(0, offset, '0, '0, rdata, err);
+    hn_report::check(err === 1'b0, $sformatf("configuration read of 0x%03h answered err", offset));
+  endtask
+
+  task cfg_write(int unsigned offset, logic [31:0] wdata, logic [3:0] strb = 4'hf);
+    logic [31:0] rdata;
+    logic err;
+    cfg_access(1, offset, wdata, strb, rdata, err);
+    hn_report::check(err === 1'b0, $sformatf("configuration write of 0x%03h answered err", offset));
+  endtask
+
+  task cfg_expect(int unsigned offset, logic [31:0] expected, string name, logic [31:0] mask = '1);
+    logic [31:0] rdata;
+    cfg_read(offset, rdata);
+    hn_report::check(
+        (rdata & mask) === (expected & mask), $sformatf(
+        "%s (0x%03h) reads %08h, expected %08h under mask %08h", name, offset, rdata, expected, mask
+        ));
   endtask
 
   // node information word of the slice page
@@ -410,21 +501,25 @@ class hn_env;
 
   // END OF TEST
   function void final_checks();
+    xp.check_credits_home();
     foreach (requesters[r]) begin
       for (int c = 0; c < QosClasses; c++) begin
+        if (requesters[r].isolated) continue;
         hn_report::check(requesters[r].grants[c] == 0, $sformatf(
                          "%s holds %0d unused PCrdGrants of class %0d",
                          requesters[r].name,
                          requesters[r].grants[c],
                          c
                          ));
-        hn_report::check(requesters[r].grant_total[c] == requesters[r].retry_acks[c], $sformatf(
-                         "%s class %0d: %0d RetryAcks, %0d PCrdGrants",
-                         requesters[r].name,
-                         c,
-                         requesters[r].retry_acks[c],
-                         requesters[r].grant_total[c]
-                         ));
+        hn_report::check(
+            requesters[r].grant_total[c] == requesters[r].retry_acks[c] || requesters[r].isolated,
+            $sformatf(
+            "%s class %0d: %0d RetryAcks, %0d PCrdGrants",
+            requesters[r].name,
+            c,
+            requesters[r].retry_acks[c],
+            requesters[r].grant_total[c]
+            ));
       end
     end
   endfunction
@@ -466,6 +561,8 @@ class hn_env;
                     ));
     reset_slice();
     check_page();
+    mem.read_limit  = 64 / slices;
+    mem.write_limit = 32 / slices;
     case (name)
       "smoke": test_smoke();
       "core": test_core();
@@ -483,9 +580,14 @@ class hn_env;
       "memory_errors": test_memory_errors();
       "throughput": test_throughput();
       "hit_latency": test_hit_latency();
-      default: hn_report::fail({"unknown test ", name});
+      default: begin
+        bit known;
+        run_more_tests(name, known);
+        if (!known) hn_report::fail({"unknown test ", name});
+      end
     endcase
     wait_idle();
+    run(20);
     final_checks();
     finish();
   endtask
@@ -840,4 +942,6 @@ class hn_env;
         best, worst);
     hn_report::check(worst <= 13, $sformatf("hit latency %0d cycles in the slice, over 13", worst));
   endtask
+
+  `include "hn_tests.svh"
 endclass

@@ -50,6 +50,10 @@ class hn_mem_model;
   int unsigned     error_beats                     = 0;
   int unsigned     max_reads[int];
   int unsigned     max_writes[int];
+  int unsigned     read_limit                      = 64;  // per port, from PORT_LIMITp
+  int unsigned     write_limit                     = 32;
+  int unsigned     victim_writes                   = 0;
+  int unsigned     max_victim_writes               = 0;
 
   function new(hn_env env, node_id_t ids[$]);
     this.env = env;
@@ -105,7 +109,8 @@ class hn_mem_model;
       read_count++;
       if (reads_at(req.tgt_id) > (max_reads.exists(port) ? max_reads[port] : 0))
         max_reads[port] = reads_at(req.tgt_id);
-      hn_report::check(reads_at(req.tgt_id) <= 64, {what, ": over 64 reads at one port"});
+      hn_report::check(reads_at(req.tgt_id) <= read_limit, $sformatf(
+                       "%s: over %0d reads at one port", what, read_limit));
       env.count("memory read");
     end else if (req.opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL}) begin
       hn_mem_write_t entry;
@@ -126,7 +131,14 @@ class hn_mem_model;
       write_count++;
       if (writes_at(req.tgt_id) > (max_writes.exists(port) ? max_writes[port] : 0))
         max_writes[port] = writes_at(req.tgt_id);
-      hn_report::check(writes_at(req.tgt_id) <= 32, {what, ": over 32 writes at one port"});
+      hn_report::check(writes_at(req.tgt_id) <= write_limit, $sformatf(
+                       "%s: over %0d writes at one port", what, write_limit));
+      if (req.txn_id >= 64) begin
+        victim_writes = 0;
+        foreach (writes[i]) if (writes[i].req.txn_id >= 64) victim_writes++;
+        if (victim_writes > max_victim_writes) max_victim_writes = victim_writes;
+        env.count("memory write from the victim buffer");
+      end
       env.count("memory write");
     end else begin
       hn_report::fail({what, ": opcode a memory port does not take"});
@@ -266,6 +278,12 @@ class hn_mem_model;
       if (!used) return d;
     end
     return 47;
+  endfunction
+
+  // a fabric reset drops every request, and memory keeps what was written
+  function void reset();
+    reads  = {};
+    writes = {};
   endfunction
 
   function bit idle();

@@ -58,6 +58,18 @@ endclass
 
 class hn_ref_model;
   hn_line_record lines[line_addr_t];
+
+  // An injected double-bit data error poisons a granule on the way out only,
+  // so a read may carry more poison than the line holds.
+  bit poison_may_grow = 0;
+
+  function bit fits(line_data_t cand, line_poison_t cand_poison, line_data_t data,
+                    line_poison_t poison);
+    if (!poison_may_grow) return same_value(cand, cand_poison, data, poison);
+    if ((cand_poison & ~poison) != 0) return 0;
+    for (int g = 0; g < 8; g++) if (!poison[g] && cand[64*g+:64] !== data[64*g+:64]) return 0;
+    return 1;
+  endfunction
   int requesters;
   string names[];
 
@@ -141,8 +153,7 @@ class hn_ref_model;
     hn_cand_t all[$];
     hn_cand_t keep[$];
     closure(rec, all);
-    foreach (all[i])
-    if (same_value(all[i].data, all[i].poison, data, poison)) keep.push_back(all[i]);
+    foreach (all[i]) if (fits(all[i].data, all[i].poison, data, poison)) keep.push_back(all[i]);
     observed++;
     if (poison != 0) poisoned_reads++;
     if (keep.size() == 0) begin
@@ -189,9 +200,9 @@ class hn_ref_model;
     bit earlier = 0;
     foreach (rec.watches[w]) if (rec.watches[w] == watch) rec.watches.delete(w);
     closure(rec, all);
-    foreach (all[i]) if (same_value(all[i].data, all[i].poison, data, poison)) earlier = 1;
+    foreach (all[i]) if (fits(all[i].data, all[i].poison, data, poison)) earlier = 1;
     foreach (watch.values[i])
-    if (same_value(watch.values[i], watch.poisons[i], data, poison)) earlier = 1;
+    if (fits(watch.values[i], watch.poisons[i], data, poison)) earlier = 1;
     observed++;
     if (poison != 0) poisoned_reads++;
     hn_report::check(
@@ -260,7 +271,7 @@ class hn_ref_model;
       if (rec.state[r] != ST_I) begin
         bit found = 0;
         foreach (keep[i])
-        if (same_value(keep[i].data, keep[i].poison, rec.copy[r], rec.copy_poison[r])) found = 1;
+        if (fits(keep[i].data, keep[i].poison, rec.copy[r], rec.copy_poison[r])) found = 1;
         hn_report::check(
             found, $sformatf(
             "%s still holds a copy without the completed write of %s", names[r], describe(line)));
@@ -333,6 +344,52 @@ class hn_ref_model;
       if (match) return 1;
     end
     return 0;
+  endfunction
+
+  // DIRECTED OVERRIDES
+  // an extra legal value, such as the half-poisoned line of an isolated forward
+  function void add_candidate(line_addr_t line, line_data_t data, line_poison_t poison);
+    hn_line_record rec = get(line);
+    hn_cand_t cand;
+    cand.data = data;
+    cand.poison = poison;
+    cand.applied = '0;
+    cand = normal(cand);
+    if (!holds(rec.cands, cand)) rec.cands.push_back(cand);
+    remember(rec, cand.data, cand.poison);
+  endfunction
+
+  // the line has exactly this value from now on, with no write in flight
+  function void set_value(line_addr_t line, line_data_t data, line_poison_t poison);
+    hn_line_record rec = get(line);
+    hn_cand_t cand;
+    cand.data = data;
+    cand.poison = poison;
+    cand.applied = '0;
+    rec.cands = {normal(cand)};
+    remember(rec, cand.data, cand.poison);
+  endfunction
+
+  // the one value the line can have, when nothing is in flight
+  function bit only_value(line_addr_t line, output line_data_t data, output line_poison_t poison);
+    hn_line_record rec = get(line);
+    hn_cand_t all[$];
+    closure(rec, all);
+    data   = all[0].data;
+    poison = all[0].poison;
+    return all.size() == 1;
+  endfunction
+
+  // after a fabric reset every line holds what memory holds
+  function void restart(hn_mem_model mem);
+    foreach (lines[line]) begin
+      line_data_t   data;
+      line_poison_t poison;
+      mem.value_of(line, data, poison);
+      if (mem.failed_write.exists(line) || mem.read_error_lines.exists(line)) poison = '1;
+      lines[line] = new(line, requesters);
+      set_value(line, data, poison);
+    end
   endfunction
 
   function cache_state_e state_of(line_addr_t line, int requester);

@@ -38,40 +38,47 @@ class hn_txn;
 endclass
 
 class hn_requester;
-  hn_env           env;
-  int              index;
-  node_id_t        id;
-  bit              cluster;
-  string           name;
+  hn_env env;
+  int index;
+  node_id_t id;
+  bit cluster;
+  string name;
 
-  cache_state_e    state               [line_addr_t];
-  line_data_t      data                [line_addr_t];
-  line_poison_t    poison              [line_addr_t];
-  hn_txn           by_line             [line_addr_t];
-  hn_txn           by_txn[int];
-  int unsigned     grants              [ QosClasses];
-  int unsigned     retry_acks          [ QosClasses];
-  int unsigned     grant_total         [ QosClasses];
-  int unsigned     next_txn                           = 0;
+  cache_state_e state[line_addr_t];
+  line_data_t data[line_addr_t];
+  line_poison_t poison[line_addr_t];
+  hn_txn by_line[line_addr_t];
+  hn_txn by_txn[int];
+  int unsigned grants[QosClasses];
+  int unsigned retry_acks[QosClasses];
+  int unsigned grant_total[QosClasses];
+  int unsigned next_txn = 0;
 
-  rsp_flit_t       rsp_in              [          $];
-  dat_flit_t       dat_in              [          $];
-  snp_flit_t       snp_in              [          $];
-  longint unsigned snp_due             [          $];
-  dat_flit_t       late_dat            [          $];
-  longint unsigned late_due            [          $];
+  rsp_flit_t rsp_in[$];
+  dat_flit_t dat_in[$];
+  snp_flit_t snp_in[$];
+  longint unsigned snp_due[$];
+  dat_flit_t late_dat[$];
+  longint unsigned late_due[$];
 
   // behaviour knobs
-  int unsigned     wb_data_delay                      = 0;
-  int unsigned     fwd_percent                        = 80;
-  int unsigned     keep_percent                       = 50;
-  int unsigned     store_poison_percent               = 0;
-  int unsigned     snoop_delay_min                    = 0;
-  int unsigned     snoop_delay_max                    = 0;
+  int unsigned wb_data_delay = 0;
+  int unsigned fwd_percent = 80;
+  int unsigned keep_percent = 50;
+  int unsigned store_poison_percent = 0;
+  int unsigned snoop_delay_min = 0;
+  int unsigned snoop_delay_max = 0;
+  line_be_t next_wbe = '0;  // partial write enables, zero for random
+  bit hold_resend = 0;
+  bit copy_back_i_data = 0;  // CopyBack in I carries data and enables
+  bit isolated = 0;
+  bit isolate_mid_forward = 0;
+  int unsigned returned[QosClasses];
+  int unsigned early_grants = 0;
 
-  int unsigned     issued_count                       = 0;
-  int unsigned     completed                          = 0;
-  int unsigned     snoops                             = 0;
+  int unsigned issued_count = 0;
+  int unsigned completed = 0;
+  int unsigned snoops = 0;
 
   function new(hn_env env, int index, node_id_t id, bit cluster, string name);
     this.env = env;
@@ -83,6 +90,29 @@ class hn_requester;
       grants[c] = 0;
       retry_acks[c] = 0;
       grant_total[c] = 0;
+      returned[c] = 0;
+    end
+  endfunction
+
+  // a fabric reset drops every transaction and every copy
+  function void reset();
+    state.delete();
+    data.delete();
+    poison.delete();
+    by_line.delete();
+    by_txn.delete();
+    rsp_in   = {};
+    dat_in   = {};
+    snp_in   = {};
+    snp_due  = {};
+    late_dat = {};
+    late_due = {};
+    isolated = 0;
+    foreach (grants[c]) begin
+      grants[c] = 0;
+      retry_acks[c] = 0;
+      grant_total[c] = 0;
+      returned[c] = 0;
     end
   endfunction
 
@@ -99,6 +129,7 @@ class hn_requester;
   endfunction
 
   function void set_line(line_addr_t line, cache_state_e next, string why);
+    if (isolated) next = ST_I;
     if (!state.exists(line)) begin
       data[line]   = '0;
       poison[line] = '0;
@@ -123,7 +154,10 @@ class hn_requester;
       REQ_EVICT: return cluster && (st == ST_SC || st == ST_UC);
       REQ_WRITE_BACK_FULL: return cluster && (st == ST_UD || st == ST_SD);
       REQ_WRITE_EVICT_FULL: return cluster && st == ST_UC;
+      REQ_WRITE_BACK_PTL: return cluster && st == ST_UD;
       REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL: return st == ST_I;
+      REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID: return st == ST_I;
+      REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL: return !cluster && st == ST_I;
       default: return 0;
     endcase
   endfunction
@@ -165,11 +199,20 @@ class hn_requester;
     txn.slot = -1;
     txn.exp_comp_ack = op inside {REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY,
                                   REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
+    txn.retries = 0;
+    txn.retried = 0;
     if (op == REQ_EVICT) set_line(line, ST_I, "Evict");
-    if (op == REQ_READ_ONCE) txn.watch = env.ref_model.watch_start(line);
-    if (op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_PTL) begin
+    if (op inside {REQ_READ_ONCE, REQ_READ_NO_SNP}) txn.watch = env.ref_model.watch_start(line);
+    if (op == REQ_WRITE_BACK_PTL) begin
+      txn.wbe = (next_wbe != 0) ? next_wbe : line_be_t'({hn_rng::next(), hn_rng::next()});
+      if (txn.wbe == 0) txn.wbe[0] = 1'b1;
+    end
+    if (op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL,
+                   REQ_WRITE_NO_SNP_PTL}) begin
       txn.wdata = hn_rng::data();
-      txn.wbe   = (op == REQ_WRITE_UNIQUE_FULL) ? '1 : {hn_rng::next(), hn_rng::next()};
+      if (op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL}) txn.wbe = '1;
+      else if (next_wbe != 0) txn.wbe = next_wbe;
+      else txn.wbe = {hn_rng::next(), hn_rng::next()};
       if (txn.wbe == 0) txn.wbe[0] = 1'b1;
       txn.wpoison = '0;
       txn.slot = env.ref_model.add_write(line, txn.wdata, txn.wbe, txn.wpoison,
@@ -235,6 +278,7 @@ class hn_requester;
 
   // RESEND AFTER RETRY
   function void resend();
+    if (hold_resend || isolated) return;
     foreach (by_txn[key]) begin
       hn_txn txn = by_txn[key];
       int cls = int'(txn.pcrd_type);
@@ -247,6 +291,40 @@ class hn_requester;
         env.count("resend with credit");
       end
     end
+  endfunction
+
+  // ISOLATION PROXY
+  // Acts as the cluster port does for an isolated cluster: grants go back with
+  // PCrdReturn, retried requests are dropped and every copy is gone.
+  function void return_grant(int cls);
+    req_flit_t flit;
+    flit = '0;
+    flit.qos = qos_t'(cls << 2);
+    flit.tgt_id = env.home_id;
+    flit.src_id = id;
+    flit.opcode = REQ_PCRD_RETURN;
+    flit.pcrd_type = pcrd_type_t'(cls);
+    returned[cls]++;
+    env.send_req(seal_req(flit));
+    env.count("PCrdReturn");
+  endfunction
+
+  function void isolate();
+    int keys[$];
+    isolated = 1;
+    foreach (grants[c]) begin
+      while (grants[c] > 0) begin
+        grants[c]--;
+        return_grant(c);
+      end
+    end
+    foreach (by_txn[key]) if (by_txn[key].retried) keys.push_back(key);
+    foreach (keys[k]) begin
+      by_line.delete(by_txn[keys[k]].line);
+      by_txn.delete(keys[k]);
+      env.count("retried request dropped by isolation");
+    end
+    foreach (state[line]) if (state[line] != ST_I) set_line(line, ST_I, "isolated");
   endfunction
 
   // CYCLE
@@ -295,7 +373,8 @@ class hn_requester;
     dat_op_e opcode;
     bit swap;
     cache_state_e st = state_of(txn.line);
-    if (txn.op == REQ_WRITE_UNIQUE_FULL || txn.op == REQ_WRITE_UNIQUE_PTL) begin
+    if (txn.op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL,
+                       REQ_WRITE_NO_SNP_PTL}) begin
       opcode = DAT_NON_COPY_BACK_WR_DATA;
       resp = RESP_I;
       wdata = txn.wdata;
@@ -307,7 +386,10 @@ class hn_requester;
       wpoison = poison.exists(txn.line) ? poison[txn.line] : '0;
       wbe = '1;
       case (st)
-        ST_UD: resp = RESP_UC_PD;
+        ST_UD: begin
+          resp = RESP_UC_PD;
+          if (txn.op == REQ_WRITE_BACK_PTL) wbe = txn.wbe;
+        end
         ST_SD: resp = RESP_SD_PD;
         ST_UC: resp = RESP_UC;
         ST_SC: resp = RESP_SC;
@@ -316,6 +398,10 @@ class hn_requester;
           wbe = '0;
           wdata = '0;
           wpoison = '0;
+          if (copy_back_i_data) begin
+            wbe   = '1;
+            wdata = hn_rng::data();
+          end
           env.count("CopyBack after the copy was snooped away");
         end
       endcase
@@ -354,8 +440,13 @@ class hn_requester;
     if (rsp.opcode == RSP_PCRD_GRANT) begin
       hn_report::check(rsp.src_id == env.home_id, $sformatf(
                        "%s: PCrdGrant from node 0x%0h", name, rsp.src_id));
-      grants[cls]++;
       grant_total[cls]++;
+      if (grant_total[cls] > retry_acks[cls]) early_grants++;
+      if (isolated) begin
+        return_grant(cls);
+        return;
+      end
+      grants[cls]++;
       hn_report::check(grant_total[cls] <= retry_acks[cls] + env.retry_ack_slack, $sformatf(
                        "%s: PCrdGrant class %0d without a RetryAck", name, cls));
       env.count("PCrdGrant");
@@ -371,11 +462,18 @@ class hn_requester;
     what = $sformatf("%s %s 0x%0h", name, txn.op.name(), addr_of(txn.line));
     hn_report::check(rsp.src_id == env.home_id, $sformatf(
                      "%s: %s from node 0x%0h", what, rsp.opcode.name(), rsp.src_id));
+    if (rsp.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP})
+      if (env.check_ids)
+        hn_report::check(rsp.dbid < dbid_t'(env.tracker_entries - 1), $sformatf(
+                         "%s: %s DBID %0d is no tracker entry", what, rsp.opcode.name(), rsp.dbid));
     case (rsp.opcode)
       RSP_RETRY_ACK: begin
         hn_report::check(
             txn.allow_retry && !txn.retried && !txn.comp && !txn.dbid_seen && txn.beats == 0, {
             what, ": RetryAck for a request that cannot be retried"});
+        hn_report::check(rsp.pcrd_type == txn.qos[3:2], $sformatf(
+                         "%s: RetryAck class %0d, request QoS 0x%0h", what, rsp.pcrd_type, txn.qos
+                         ));
         txn.retried   = 1;
         txn.pcrd_type = rsp.pcrd_type;
         retry_acks[cls]++;
@@ -383,13 +481,15 @@ class hn_requester;
       end
       RSP_COMP: take_comp(txn, rsp, what);
       RSP_COMP_DBID_RESP, RSP_DBID_RESP: begin
-        bit copy_back = txn.op inside {REQ_WRITE_BACK_FULL, REQ_WRITE_EVICT_FULL};
-        bit write_unique = txn.op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL};
+        bit copy_back = txn.op inside {REQ_WRITE_BACK_FULL, REQ_WRITE_EVICT_FULL,
+                                       REQ_WRITE_BACK_PTL};
+        bit write_unique = txn.op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
+                                          REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
         hn_report::check(copy_back || write_unique, {
                          what, ": ", rsp.opcode.name(), " for a request without write data"});
         hn_report::check(!txn.dbid_seen, {what, ": second DBID"});
-        hn_report::check(!(copy_back && rsp.opcode == RSP_DBID_RESP), {
-                         what, ": DBIDResp for a CopyBack, which completes with CompDBIDResp"});
+        hn_report::check(rsp.opcode == RSP_COMP_DBID_RESP, {
+                         what, ": DBIDResp, where every write completes with one CompDBIDResp"});
         hn_report::check(rsp.resp == RESP_I && rsp.resp_err == RESP_ERR_OK, $sformatf(
                          "%s: %s state %0d error %s, not I and OK",
                          what,
@@ -424,8 +524,9 @@ class hn_requester;
         finish(txn);
       end
       REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE: begin
-        hn_report::check(rsp.resp == RESP_UC, $sformatf("%s: Comp state %0d, not UC", what, rsp.resp
-                         ));
+        hn_report::check(
+            rsp.resp == RESP_UC && rsp.resp_err == RESP_ERR_OK, $sformatf(
+            "%s: Comp state %0d error %s, not UC and OK", what, rsp.resp, rsp.resp_err.name()));
         hn_report::check(rsp.comp_ack_req == txn.exp_comp_ack, {what, ": Comp CompAck flag"});
         if (txn.op == REQ_CLEAN_UNIQUE) begin
           hn_report::check(
@@ -434,23 +535,56 @@ class hn_requester;
           if (st == ST_SC) set_line(txn.line, ST_UC, "CleanUnique Comp");
           else if (st == ST_SD) set_line(txn.line, ST_UD, "CleanUnique Comp");
         end else begin
-          // MakeUnique: the full line is written at once
+          // MakeUnique: the full line is written at once, or next_wbe of it
           set_line(txn.line, ST_UC, "MakeUnique Comp");
-          store_full(txn.line);
+          if (next_wbe != 0) store_partial(txn.line, next_wbe);
+          else store_full(txn.line);
         end
         if (rsp.comp_ack_req) send_comp_ack(rsp.src_id, rsp.dbid, txn.qos);
         finish(txn);
       end
+      REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID: begin
+        hn_report::check(rsp.resp == RESP_I && rsp.resp_err == RESP_ERR_OK && !rsp.comp_ack_req,
+                         $sformatf(
+                         "%s: Comp state %0d error %s CompAck %0b, not I, OK and none",
+                         what,
+                         rsp.resp,
+                         rsp.resp_err.name(),
+                         rsp.comp_ack_req
+                         ));
+        finish(txn);
+      end
       REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL: begin
-        hn_report::check(
-            rsp.resp == RESP_I && rsp.resp_err == RESP_ERR_OK, $sformatf(
-            "%s: Comp state %0d error %s, not I and OK", what, rsp.resp, rsp.resp_err.name()));
-        if (rsp.resp_err != RESP_ERR_OK) env.ref_model.cancel_write(txn.line, txn.slot);
-        else env.ref_model.complete_write(txn.line, txn.slot);
+        hn_report::fail({what, ": Comp, where WriteUnique completes with one CompDBIDResp"});
+        env.ref_model.complete_write(txn.line, txn.slot);
         if (txn.dbid_seen) finish(txn);
       end
       default: hn_report::fail({what, ": Comp for a request that expects data"});
     endcase
+  endfunction
+
+  // A partial store after MakeUnique leaves the other bytes as the home holds
+  // them, which is what a WriteBackPtl of the same enables makes of the line.
+  function void store_partial(line_addr_t line, line_be_t be);
+    line_data_t   old;
+    line_poison_t old_poison;
+    hn_report::check(env.ref_model.only_value(line, old, old_poison), $sformatf(
+                     "%s: partial store to 0x%0h while writes are in flight", name, addr_of(line)));
+    merge_write(old, old_poison, hn_rng::data(), be, '0);
+    data[line]   = old;
+    poison[line] = old_poison;
+    state[line]  = ST_UD;
+    env.ref_model.set_state(line, index, ST_UD, old, old_poison, {name, " partial store"});
+    env.ref_model.store(line, index, old, old_poison);
+  endfunction
+
+  // a store of chosen bytes and poison
+  function void store_value(line_addr_t line, line_data_t value, line_poison_t value_poison);
+    data[line]   = value;
+    poison[line] = value_poison;
+    state[line]  = ST_UD;
+    env.ref_model.set_state(line, index, ST_UD, value, value_poison, {name, " store"});
+    env.ref_model.store(line, index, value, value_poison);
   endfunction
 
   // MakeUnique writes every byte, so the line value is new
@@ -480,7 +614,7 @@ class hn_requester;
       return;
     end
     if (!(txn.op inside {REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY,
-                         REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_CLEAN_UNIQUE})) begin
+                         REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_CLEAN_UNIQUE, REQ_READ_NO_SNP})) begin
       hn_report::fail({what, ": CompData for a request without read data"});
       return;
     end
@@ -513,10 +647,10 @@ class hn_requester;
     hn_report::check(!txn.comp, {what, ": second completion"});
     txn.comp = 1;
     case (txn.op)
-      REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY:
-      legal = txn.resp inside {RESP_SC, RESP_UC, RESP_UC_PD, RESP_SD_PD};
-      REQ_READ_CLEAN: legal = txn.resp inside {RESP_SC, RESP_UC};
-      REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE: legal = txn.resp inside {RESP_UC, RESP_UC_PD};
+      REQ_READ_NOT_SHARED_DIRTY: legal = txn.resp inside {RESP_SC, RESP_UC, RESP_UC_PD};
+      REQ_READ_SHARED, REQ_READ_CLEAN: legal = txn.resp inside {RESP_SC, RESP_UC};
+      REQ_READ_UNIQUE: legal = txn.resp inside {RESP_UC, RESP_UC_PD};
+      REQ_CLEAN_UNIQUE, REQ_READ_NO_SNP: legal = txn.resp == RESP_UC;
       default: legal = txn.resp == RESP_I;
     endcase
     hn_report::check(legal, $sformatf("%s: CompData state code %0d", what, txn.resp));
@@ -534,6 +668,9 @@ class hn_requester;
                        txn.comp_ack_req,
                        txn.exp_comp_ack
                        ));
+      if (env.check_ids)
+        hn_report::check(txn.data_dbid < dbid_t'(env.tracker_entries - 1), $sformatf(
+                         "%s: CompData DBID %0d is no tracker entry", what, txn.data_dbid));
       env.count("CompData from home");
     end
     if (txn.op == REQ_CLEAN_UNIQUE)
@@ -543,10 +680,11 @@ class hn_requester;
         txn.line, $sformatf(
         "%s CompData for %s from 0x%0h, state code %0d", name, txn.op.name(), txn.data_src, txn.resp
         ));
-    if (txn.op == REQ_READ_ONCE)
+    if (txn.op inside {REQ_READ_ONCE, REQ_READ_NO_SNP})
       void'(env.ref_model.observe_once(txn.line, txn.data, txn.poison, txn.watch, what));
     else void'(env.ref_model.observe(txn.line, txn.data, txn.poison, what));
-    if (txn.op != REQ_READ_ONCE && legal) begin
+    // an illegal state is still taken, so one fault is not reported at every later read
+    if (!(txn.op inside {REQ_READ_ONCE, REQ_READ_NO_SNP}) && granted != ST_I) begin
       data[txn.line]   = txn.data;
       poison[txn.line] = txn.poison;
       state[txn.line]  = granted;
@@ -594,6 +732,7 @@ class hn_requester;
       flit.txn_id = snp.txn_id;
       flit.opcode = RSP_SNP_RESP;
       flit.resp = resp;
+      flit.isolated = isolated;
       env.send_rsp(seal_rsp(flit));
       env.count("SnpResp");
     end
@@ -619,7 +758,15 @@ class hn_requester;
       beat.byte_en = '1;
       beat.poison = poison[line][4*b+:4];
       beat.data = data[line][256*b+:256];
+      if (b == 1 && isolate_mid_forward) begin
+        beat.poison = '1;
+        beat.data   = '0;
+      end
       env.forward_dat(seal_dat(beat));
+    end
+    if (isolate_mid_forward) begin
+      kept = RESP_I;
+      env.isolate(index);
     end
     flit = '0;
     flit.qos = snp.qos;
@@ -629,6 +776,7 @@ class hn_requester;
     flit.opcode = RSP_SNP_RESP_FWDED;
     flit.resp = kept;
     flit.fwd_state = fwd_state;
+    flit.isolated = isolated;
     env.send_rsp(seal_rsp(flit));
     env.count({"forward for ", snp.opcode.name()});
   endfunction
@@ -647,11 +795,21 @@ class hn_requester;
     env.trace(line, $sformatf("%s takes %s in %s", name, snp.opcode.name(), state_name(st)));
     env.count({"snoop ", snp.opcode.name()});
     if (busy(line)) env.count("snoop meets a request in flight");
+    if (busy(line) && snp.txn_id[6] && by_line[line].op inside {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})
+      env.count("back-invalidation meets ReadUnique or CleanUnique");
     if (!env.other_request(line, index)) env.count("home snoop with no request on the line");
     hn_report::check(cluster, {what, ": snoop to a requester outside the presence vector"});
     hn_report::check(snp.src_id == env.home_id && snp.addr[5:0] == 0, {
                      what, ": snoop source or offset"});
+    if (env.check_ids)
+      hn_report::check(snp.txn_id[5:0] < 6'(env.tracker_entries - 1) && snp.txn_id[9:7] == 0,
+                       $sformatf("%s: snoop TxnID 0x%0h is no tracker entry", what, snp.txn_id));
     if (!cluster) return;
+    if (isolated) begin
+      snoop_reply(snp, RESP_I, 0);
+      env.count("snoop answered by the isolation proxy");
+      return;
+    end
 
     if (fwd_op) begin
       bit target_ok = env.requester_of(snp.fwd_nid) >= 0 && snp.fwd_nid != id;

@@ -15,6 +15,18 @@ package hn_tb_pkg;
 
   typedef class hn_env;
   typedef class hn_requester;
+  typedef class hn_mem_model;
+
+  // a flit crossing the device port, for ordering checks
+  typedef struct {
+    longint unsigned cycle;
+    bit              from_slice;
+    int              channel;
+    node_id_t        node;        // target of a flit from the slice, source of one into it
+    int              opcode;
+    int              txn_id;
+    line_addr_t      line;
+  } hn_port_event_t;
 
   // RANDOM NUMBERS
   // Own generator, so both simulators draw the same sequence from one seed.

@@ -2,7 +2,7 @@
 // Channels are numbered REQ 0, RSP 1, SNP 2, DAT 3.
 
 localparam int unsigned HnChannels = 4;
-localparam int unsigned HnMaxSliceCredits = 64;
+localparam int unsigned HnSliceCredits = 4;
 
 class hn_xp_model;
   virtual hn_dev_if vif;
@@ -26,6 +26,13 @@ class hn_xp_model;
   dat_flit_t dat_out[$];
   int unsigned credits[HnChannels];
   int unsigned max_credits[HnChannels];
+  longint unsigned first_credit[HnChannels];
+
+  // RetryAck to one requester held back, so its PCrdGrant can overtake it
+  int retry_ack_hold_requester = -1;
+  int unsigned retry_ack_hold = 0;
+  rsp_flit_t held_rsp[$];
+  longint unsigned held_due[$];
 
   // observation for the latency and throughput tests
   longint unsigned last_req_sent;
@@ -40,18 +47,21 @@ class hn_xp_model;
   endfunction
 
   function void reset();
-    req_buf = {};
-    rsp_buf = {};
-    snp_buf = {};
-    dat_buf = {};
-    req_out = {};
-    rsp_out = {};
-    dat_out = {};
+    req_buf  = {};
+    rsp_buf  = {};
+    snp_buf  = {};
+    dat_buf  = {};
+    req_out  = {};
+    rsp_out  = {};
+    dat_out  = {};
+    held_rsp = {};
+    held_due = {};
     foreach (owed[c]) begin
       owed[c] = depth;
       held[c] = 0;
       credits[c] = 0;
       max_credits[c] = 0;
+      first_credit[c] = 0;
       flits_in[c] = 0;
       flits_out[c] = 0;
     end
@@ -70,7 +80,8 @@ class hn_xp_model;
 
   function bit idle();
     return req_buf.size() == 0 && rsp_buf.size() == 0 && snp_buf.size() == 0 &&
-        dat_buf.size() == 0 && req_out.size() == 0 && rsp_out.size() == 0 && dat_out.size() == 0;
+        dat_buf.size() == 0 && req_out.size() == 0 && rsp_out.size() == 0 && dat_out.size() == 0 &&
+        held_rsp.size() == 0;
   endfunction
 
   // a flit arrives from the slice; it must hold a credit
@@ -102,6 +113,12 @@ class hn_xp_model;
           !$isunknown(
               flit)
       ));
+      if (env.check_ids)
+        hn_report::check(
+            flit.txn_id < txn_id_t'(env.tracker_entries - 1) ||
+                       (flit.txn_id >= 64 && flit.txn_id < 72),
+            $sformatf("slice REQ TxnID 0x%0h is no entry or victim buffer slot", flit.txn_id));
+      log_out(0, flit.tgt_id, int'(flit.opcode), int'(flit.txn_id), flit.addr);
       req_buf.push_back(flit);
     end
     if (vif.hn_xp_rsp.valid) begin
@@ -119,6 +136,7 @@ class hn_xp_model;
           !$isunknown(
               flit)
       ));
+      log_out(1, flit.tgt_id, int'(flit.opcode), int'(flit.txn_id), '0);
       rsp_buf.push_back(flit);
     end
     if (vif.hn_xp_snp.valid) begin
@@ -136,6 +154,7 @@ class hn_xp_model;
           !$isunknown(
               flit)
       ));
+      log_out(2, flit.tgt_id, int'(flit.opcode), int'(flit.txn_id), flit.addr);
       snp_buf.push_back(flit);
     end
     if (vif.hn_xp_dat.valid) begin
@@ -156,6 +175,7 @@ class hn_xp_model;
       hn_report::check(flit.data_par == data_byte_parity(flit.data), $sformatf(
                        "slice DAT %s: bad data parity", flit.opcode.name()));
       env.slice_dat_seen(flit);
+      log_out(3, flit.tgt_id, int'(flit.opcode), int'(flit.txn_id), '0);
       dat_buf.push_back(flit);
     end
     if (vif.hn_xp_req_crd) credit_in(0);
@@ -167,11 +187,32 @@ class hn_xp_model;
   // the slice takes no snoops, so it grants no SNP credits
   function void credit_in(int channel);
     if (channel == 2) hn_report::fail("slice granted an SNP credit");
+    if (vif.hn_ready !== 1'b1 || vif.noc_ready !== 1'b1)
+      hn_report::fail($sformatf("slice granted a credit on channel %0d before it was ready", channel
+                      ));
+    if (first_credit[channel] == 0) first_credit[channel] = hn_report::cycle;
     credits[channel]++;
     if (credits[channel] > max_credits[channel]) max_credits[channel] = credits[channel];
-    if (credits[channel] > HnMaxSliceCredits)
+    if (credits[channel] > HnSliceCredits)
       hn_report::fail($sformatf(
-                      "slice granted over %0d credits on channel %0d", HnMaxSliceCredits, channel));
+                      "slice granted over %0d credits on channel %0d", HnSliceCredits, channel));
+  endfunction
+
+  // every credit is back once the port is quiet
+  function void check_credits_home();
+    foreach (credits[c])
+    if (c != 2)
+      hn_report::check(credits[c] == HnSliceCredits, $sformatf(
+                       "channel %0d: %0d credits held when idle, the slice grants %0d",
+                       c,
+                       credits[c],
+                       HnSliceCredits
+                       ));
+  endfunction
+
+  // a flit from the slice, as the port log sees it
+  function void log_out(int channel, node_id_t tgt, int opcode, int txn_id, pa_t addr);
+    env.port_event(1, channel, tgt, opcode, txn_id, addr);
   endfunction
 
   // DELIVER TO THE MESH SIDE
@@ -184,11 +225,19 @@ class hn_xp_model;
         hn_report::fail(
             $sformatf("slice REQ %s to 0x%0h, not a memory port", flit.opcode.name(), flit.tgt_id));
     end
+    while (held_due.size() > 0 && held_due[0] <= hn_report::cycle) begin
+      rsp_flit_t flit = held_rsp.pop_front();
+      void'(held_due.pop_front());
+      env.requesters[env.requester_of(flit.tgt_id)].rsp_in.push_back(flit);
+    end
     if (rsp_buf.size() > 0 && !hn_rng::chance(stall_percent)) begin
       rsp_flit_t flit = rsp_buf.pop_front();
       int r = env.requester_of(flit.tgt_id);
       owed[1]++;
-      if (r >= 0) env.requesters[r].rsp_in.push_back(flit);
+      if (r >= 0 && r == retry_ack_hold_requester && flit.opcode == RSP_RETRY_ACK) begin
+        held_rsp.push_back(flit);
+        held_due.push_back(hn_report::cycle + retry_ack_hold);
+      end else if (r >= 0) env.requesters[r].rsp_in.push_back(flit);
       else
         hn_report::fail($sformatf(
                         "slice RSP %s to 0x%0h, no requester", flit.opcode.name(), flit.tgt_id));
@@ -236,21 +285,26 @@ class hn_xp_model;
       flits_in[0]++;
       last_req_sent = hn_report::cycle;
       last_req = flit;
+      env.port_event(0, 0, flit.src_id, int'(flit.opcode), int'(flit.txn_id), flit.addr);
       vif.xp_hn_req <= '{valid: 1'b1, flit: flit};
     end else begin
       vif.xp_hn_req <= '0;
     end
     if (rsp_out.size() > 0 && credits[1] > 0 && !hn_rng::chance(idle_percent)) begin
+      rsp_flit_t flit = rsp_out.pop_front();
       credits[1]--;
       flits_in[1]++;
-      vif.xp_hn_rsp <= '{valid: 1'b1, flit: rsp_out.pop_front()};
+      env.port_event(0, 1, flit.src_id, int'(flit.opcode), int'(flit.txn_id), '0);
+      vif.xp_hn_rsp <= '{valid: 1'b1, flit: flit};
     end else begin
       vif.xp_hn_rsp <= '0;
     end
     if (dat_out.size() > 0 && credits[3] > 0 && !hn_rng::chance(idle_percent)) begin
+      dat_flit_t flit = dat_out.pop_front();
       credits[3]--;
       flits_in[3]++;
-      vif.xp_hn_dat <= '{valid: 1'b1, flit: dat_out.pop_front()};
+      env.port_event(0, 3, flit.src_id, int'(flit.opcode), int'(flit.txn_id), '0);
+      vif.xp_hn_dat <= '{valid: 1'b1, flit: flit};
     end else begin
       vif.xp_hn_dat <= '0;
     end

@@ -93,6 +93,10 @@ module tb_hn #(
     for (int i = 0; i < IoBridges; i++) io_list.push_back(io_bridge_node_id(Build, i));
     for (int i = 0; i < MemPorts; i++) mem_list.push_back(MemIds[i]);
     env = new(port, SliceId, cluster_list, io_list, mem_list);
+    env.slices = num_slices(Build);
+`ifdef HN_STUB
+    env.check_ids = 0;
+`endif
     env.run_test(test);
   end
 endmodule

@@ -50,6 +50,7 @@ module tb_hn_stub
   dat_flit_t dat_tx[$];
   int unsigned credit[4];
   int unsigned ready_count;
+  int unsigned initial_sent;  // initial credits granted per channel, 4 in all
   string fault;
 
   // HOME STATE
@@ -89,13 +90,15 @@ module tb_hn_stub
       hn_xp_cfg <= '0;
       hn_ready <= 1'b0;
       ready_count <= 0;
+      initial_sent <= 0;
       foreach (credit[c]) credit[c] = 0;
     end else begin
       ready_count <= ready_count + 1;
       hn_ready <= ready_count > 20;
-      hn_xp_req_crd <= ready_count > 2 && ready_count < 11;
-      hn_xp_rsp_crd <= ready_count > 2 && ready_count < 11;
-      hn_xp_dat_crd <= ready_count > 2 && ready_count < 11;
+      hn_xp_req_crd <= hn_ready && noc_ready && initial_sent < 4;
+      hn_xp_rsp_crd <= hn_ready && noc_ready && initial_sent < 4;
+      hn_xp_dat_crd <= hn_ready && noc_ready && initial_sent < 4;
+      if (hn_ready && noc_ready && initial_sent < 4) initial_sent <= initial_sent + 1;
       if (xp_hn_req.valid) begin
         req_in.push_back(xp_hn_req.flit);
         hn_xp_req_crd <= 1'b1;

@@ -4,14 +4,18 @@ HNV_SEED ?= 1
 HNV_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line --coverage-user --build-jobs 2
 
-# tests expected to pass on the slice
+# tests that must pass, short enough for CI in both simulators
 HNV_PASS := core random_core smoke writeback_race one_line_per_slot busy_victim \
-  victim_after_cam unique_after_invalidate throughput hit_latency
+  victim_after_cam unique_after_invalidate throughput hit_latency \
+  registers reset_traffic partial_writes maintenance model_unique_grant \
+  model_writeback_snoop model_backinv_unique
 
-# every test of the small build; the large build runs the random test
-HNV_ALL := core random_core smoke random random_backpressure retry collide writeback_race filter_evict \
-  one_line_per_slot busy_victim victim_after_cam unique_after_invalidate memory_errors \
-  throughput hit_latency
+# the rest of the small build; the large build runs the random test
+HNV_MORE := random random_backpressure retry collide filter_evict memory_errors \
+  model_unique_hit model_fwd_after_others model_clean_unique_lost model_grant_before_retry \
+  model_backinv_fill model_busy_victim model_read_after_eviction model_isolated_owner \
+  model_isolated_forward model_isolated_grants array_errors
+HNV_ALL := $(HNV_PASS) $(HNV_MORE)
 HNV_LARGE := random
 
 UNIT_TESTS += test-hn
