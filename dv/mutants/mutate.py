@@ -55,6 +55,18 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def read_waivers():
+    """Survivors shown equivalent, at most two, each with its reason."""
+    path = os.path.join(HERE, "waivers.tsv")
+    if not os.path.exists(path):
+        return {}
+    with open(path, newline="") as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    if len(rows) > 2:
+        raise SystemExit("more than two mutant waivers")
+    return {row["id"]: row["reason"] for row in rows}
+
+
 def first_operator(text, operators):
     for old, new in operators:
         if old in text:
@@ -111,7 +123,12 @@ def run_one(row, args):
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        # The file may have moved on since the draw; a line found once
+        # elsewhere is the same line, and a line found nowhere is gone.
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
@@ -135,9 +152,12 @@ def run(args):
     rows = [row for row in read_table() if not args.unit or row["unit"] in args.unit]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, args), rows))
+    waived = read_waivers()
     killed = 0
     for row, outcome in zip(rows, outcomes):
-        killed += outcome == "killed"
+        if outcome == "survived" and row["id"] in waived:
+            outcome = f"survived, waived: {waived[row['id']]}"
+        killed += outcome == "killed" or outcome.startswith("survived, waived")
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {outcome}")
     print(f"mutants: {killed} passed, {len(rows) - killed} failed")
     return 0 if killed == len(rows) else 1
