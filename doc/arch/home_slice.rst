@@ -35,6 +35,9 @@ before it is asked for.
        map, per-port limits
    * - ``lse_hn_vb``
      - eight-entry victim buffer for dirty back-invalidation data
+   * - ``lse_hn_arb``
+     - round-robin arbiter on prefix ORs, used for the pass, snoop and memory
+       job choices
    * - ``lse_hn_chk``
      - bound checker (``lse_hn_bind``)
 
@@ -83,6 +86,16 @@ outstanding (``granted``). Its shortfall is ``min - used - granted`` when
 positive. With ``avail = free - Σ granted``, a class fits when ``avail`` is
 greater than the sum of the other classes' shortfalls.
 
+The sums take most of a cycle, so they are computed from the registered
+counters and compared a cycle ahead against the margins needed for 0, 1 and 2
+more entries. In the decision cycle the slice picks the flag that covers the
+events of the previous cycle that the sums did not see: a fresh admission and
+a grant for the fit test, a fresh admission and a RetryAck for the admission
+test. Credit admissions, PCrdReturn and retirements never lower a margin and
+are not counted, so the test is exact in a cycle after no such event and one
+entry stricter per event otherwise. The "below its minimum" flag that orders
+the grant classes is a cycle old, which changes only the order.
+
 - A request with ``allow_retry`` set is admitted only while ``avail`` is
   greater than the other classes' shortfall plus every grant still owed to a
   retried requester, so it never takes an entry a waiter is owed.
@@ -122,6 +135,16 @@ A retiring entry wakes its successor. One entry retires per cycle, and a
 request that matches the tail retiring in the same cycle does not sleep.
 Only the owner of a line (not sleeping, not blocked) ever has a pass, so one
 transaction per line is active.
+
+Wide arbiters
+~~~~~~~~~~~~~
+
+The pass arbiter (128 requests in both builds), the snoop entry choice (64)
+and the memory job choices (64 reads, 72 writes) use ``lse_hn_arb``. It gives
+the same grants as the common round-robin arbiter, but finds the lowest
+request with a log-depth prefix OR instead of an increment, whose carry chain
+was the slowest part of these paths. A random comparison of the two at 72
+and 128 requests (20,000 cycles each) found no difference.
 
 Pipeline
 ~~~~~~~~
@@ -245,7 +268,9 @@ the slot and an install pass once the fill is in.
      - SnpCleanInvalid to the holders, completion pass
    * - CleanUnique, requester not present
      - 
-     - runs as ReadUnique
+     - runs as ReadUnique, but without a forward: SnpUnique to every holder
+       including the owner, then CompData UC from the slot and dirty data to
+       memory, because the requester may only get CompData UC
    * - ReadOnce
      - owner
      - SnpOnceFwd, completion pass
@@ -311,6 +336,8 @@ added, and then:
 - snoop data is in the slot: CompData from the slot (UD_PD for ReadUnique
   when the data is dirty). Dirty data under ReadShared, ReadOnce or
   CleanUnique is written to memory and the cache copy of the line dropped.
+  This includes dirty data passed with a forward (SnpRespDataFwded with
+  SC_PD), where the owner has already sent the CompData.
 - otherwise: home data,
 - CleanUnique and MakeUnique: Comp UC, WriteUniqueFull: CompDBIDResp,
   WriteUniquePtl: CompDBIDResp when snoop data is in the slot, otherwise the
@@ -367,7 +394,9 @@ Snoop engine
 Per entry, the engine keeps a to-send and an awaited vector for the line and
 another pair for the victim. An arbiter picks an entry a cycle ahead, the
 next stage takes its lowest pending cluster and registers one SNP flit, so
-one snoop leaves per cycle. Answers clear the awaited bit (data answers on
+one snoop leaves per cycle. The arbiter sees registered "has a snoop to send"
+flags. An entry whose last snoop has just left can therefore be picked once
+more, and the cycle is lost when its vector is found empty. Answers clear the awaited bit (data answers on
 their second beat). The outcome per entry (clusters that answered I, a holder
 that answered SD, forwarded, data in the slot, data dirty) is read by the
 completion pass. A SnpUniqueFwd that waits for the other holders is queued
@@ -377,9 +406,13 @@ Memory requests
 ~~~~~~~~~~~~~~~
 
 Reads are issued only for an entry's own slot. Writes come from an entry's
-slot or a victim buffer entry. One round-robin arbiter picks a job, the home
-address map takes two cycles, and the job is sent if its port is below its
-limit, otherwise it returns to its flag. Reads count from REQ to the second
+slot or a victim buffer entry. Reads and writes have their own round-robin
+arbiter and take turns. Both request vectors are registered with the job
+picked in the same cycle already removed. The home address map takes two
+cycles, and the job is sent if its port is below its limit, otherwise it
+returns to its flag. The last beat of a fill lowers its port's read count a
+cycle after it leaves the DAT queue, which can delay the next read by a
+cycle. Reads count from REQ to the second
 CompData beat, writes from REQ to CompDBIDResp, after which the write data is
 sent from the slot. Reset limits are 64 and 32 divided by the slice count.
 
@@ -426,34 +459,120 @@ MakeInvalid of two sharers, each checked against the memory model.
    * - ``hn_smoke_all``
      - read paths with forwarding, writes, Evict, writeback race, 400 random
        operations on four lines, 20 lines in one filter set, hit latency,
-       partial writes, MakeUnique and cache maintenance
-     - 12,559 passed, 0 failed (Verilator 12,680, 0 failed)
+       partial writes, MakeUnique, cache maintenance, the model cases and
+       the top-level cases
+     - 15,354 passed, 0 failed (Verilator 15,203, 0 failed)
    * - ``hn_smoke_random_2``
      - 3,000 random operations, seed 2
-     - 10,566 passed, 0 failed
+     - 10,767 passed, 0 failed
    * - ``hn_smoke_retry``
      - 8 entries, 2,000 random operations with RetryAck and PCrdGrant
-     - 8,307 passed, 0 failed
+     - 8,601 passed, 0 failed
    * - ``hn_smoke_small_filter``
      - 4 filter sets, every test, so most fills evict a filter way
-     - 12,925 passed, 0 failed
+     - 15,690 passed, 0 failed
 
-The slice testbench in ``dv/hn`` was run test by test on the simulator with
-seed 1 (not on Verilator). All 16 tests of the small build pass, among them
-``throughput`` at 0.898 passes per cycle and ``hit_latency`` at 12 cycles.
+The top-level group covers two failures seen at the top level: dirty data
+passed to the home with a forward (SnpRespDataFwded SC_PD) must reach memory,
+and a CleanUnique that lost its copy to a dirty owner must get CompData UC
+with the dirty line written to memory. Both tests fail on the previous
+decision logic and pass now.
+
+The slice testbench in ``dv/hn`` was run with seed 1. ``make test-hn`` (17
+tests, each on the simulator and on Verilator) passes all 34 runs.
+``make test-hn-all`` with its list of that time (16 tests of the small build
+and the random test of the large build, each on both) passes all 34 runs,
+among them ``throughput`` at 0.903 passes per cycle and ``hit_latency`` at 12
+cycles.
 
 Timing
 ~~~~~~
 
-The synthesis report of the slice at the ASAP7 slow corner (ideal clocks,
-fan-out wire load, before repair) misses 3.125 ns by 69.5 ps in the large
-build and 59.7 ps in the small one. Almost every failing endpoint is a grant
-queue of ``lse_hn_retry``: class counters, shortfall sums, the fit compare,
-the grant choice and the queue push in one cycle. A few are the snoop
-engine's entry choice and the memory unit's read counters. The allocation CAM
-and the pass arbiter do not appear among the failing endpoints. The report was
-made before the admission change above, which adds one more sum to that path,
-and no synthesis run has been made since.
+We synthesized the slice at the sizes of both builds (ASAP7 slow corner,
+3.125 ns, fan-out wire load, before repair) after the changes above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - worst setup slack
+     - worst path
+   * - small (512 cache sets, 2 memory ports)
+     - +90.6 ps
+     - snoop entry choice, from the arbiter pointer
+   * - large
+     - +118.8 ps
+     - pass arbiter, from the write-back bank to the issue register
+
+Before the changes the slice missed by 99.2 ps (small) and 190.3 ps (large).
+The failing paths were the class sums of the admission feeding the grant
+queues and the free entry choice, the snoop entry choice behind the
+reduction of its vectors, the memory read counters behind the DAT queue head,
+and the wide arbiters. Each was cut as described in its section, without
+changing the clock.
+
+Model cases
+~~~~~~~~~~~
+
+We checked the slice against every decision of the two Murphi models and
+each row of their test list. The table gives what the slice does and where it
+is tested. "models" and "toplevel" are groups of ``hn_smoke_all`` (also run
+alone with ``+test=models`` or ``+test=toplevel``). In the directed tests a
+cluster's snoop answers can be held back by the testbench, and each test
+checks for 80 cycles that nothing the rule forbids leaves the slice before
+they are released.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - case
+     - slice
+     - test
+   * - unique grant after invalidation
+     - unique completion only after every invalidating answer
+     - models: ReadUnique and CleanUnique with the sharer's answer held
+   * - forward after other holders
+     - SnpUnique to the sharers, SnpUniqueFwd when they have answered
+     - models: SD owner, SC sharer held, no snoop to the owner meanwhile
+   * - back-invalidation against ReadUnique
+     - the request is blocked on the entry's victim line until released
+     - no directed test, because the filter victim cannot be aimed from the
+       testbench (the filter eviction test and the random runs cover it)
+   * - CleanUnique after losing the copy
+     - runs as ReadUnique without a forward (see Decisions)
+     - models (clean copies) and toplevel (dirty owner)
+   * - writeback against snoop
+     - CopyBack counted only while the filter shows the writer
+     - ``race``
+   * - isolated dirty owner, isolation mid-forward, isolation with unused
+       grants
+     - not built (isolation)
+     - none
+   * - PCrdGrant before RetryAck
+     - grants and RetryAcks leave in either order
+     - the retry run's cluster models accept both orders, no directed test
+   * - back-invalidation data and fill
+     - victim buffer entry reserved at the decision, replay when none is free
+     - ``sfevict`` and the small filter run; the replay is not aimed at
+   * - busy victim
+     - filter victims are compared with the CAM and replayed. System cache
+       victims are clean ways chosen without the compare (see Victims).
+     - filter only, through ``sfevict``
+   * - read after eviction
+     - the victim buffer holds back-invalidation data only, and a miss looks
+       in it. Dirty cache victims are not built, so the cache case cannot
+       arise.
+     - none for the cache case
+   * - unique grant on a hit
+     - CompData UC from the data read on the completion pass
+     - models: two sharers, one answer held, no memory read
+
+The model's busy-victim rule is stricter than the slice for the system
+cache. A clean way holds nothing that memory lacks, and every pass that uses
+cache data reads tag and data in the same pass, so dropping a clean copy
+under an active entry only turns its next pass into a miss. The rule becomes
+necessary with dirty cache victims, which are not built.
 
 Not built yet
 ~~~~~~~~~~~~~
@@ -462,10 +581,12 @@ Not built yet
   says), LOST ways and rebuild by broadcast, the maintenance entry's
   transactions, the scrubber, way partitions, the isolation purge
   (``hn_cp_purge_busy`` is always low) and isolated-owner poisoning.
-- Array error handling: correction write-back, error records for array
-  errors, and the classes of double-bit tag errors (see Errors).
-- Dirty system cache victims: dirty ways are still never chosen, the victim
-  buffer takes only back-invalidation data, and dirty snoop data that the home
-  keeps goes to memory, not to the cache.
-- The retiming of the admission and grant path that synthesis asks for.
+- Array error handling: correction write-back, error records and counts for
+  array errors, the classes of double-bit tag errors, and LOST filter ways
+  with their broadcast snoop and rebuild (see Errors). Array errors are not
+  yet recorded under any class either.
+- Dirty system cache victims: dirty ways are still never chosen, the CAM
+  compare of system cache victims and its replay are missing, the victim
+  buffer takes only back-invalidation data, and dirty snoop data that the
+  home keeps goes to memory, not to the cache.
 - A snoop answer with partial data (SnpRespDataPtl) is written as a full line.

@@ -64,6 +64,14 @@ Completions
 - A CompData forwarded by a snooped cluster carries the slice's node ID in
   ``home_nid`` and the slice's snoop TxnID as DBID, so its CompAck reaches
   the slice like any other.
+- A CleanUnique whose requester the filter no longer shows is never
+  forwarded. Every holder, the owner included, gets SnpUnique, and the slice
+  sends CompData UC itself. Dirty data returned by the owner is written to
+  memory before any later request to the line is served.
+- An owner may answer SnpSharedFwd, SnpCleanFwd, SnpNotSharedDirtyFwd or
+  SnpOnceFwd from UD or SD by forwarding CompData SC, keeping SC and passing
+  the dirty line to the slice with SnpRespDataFwded SC_PD. The slice writes
+  that line to memory.
 
 Requests that are not served
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

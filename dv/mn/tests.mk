@@ -15,11 +15,11 @@ MN_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
 MN_RESULTS := $(foreach s,$(MN_SEEDS),$(MN_BUILD)/unit_seed$(s).sim.result) \
 	$(MN_BUILD)/unit_random1.sim.result \
 	$(MN_BUILD)/unit_seed1.vl.result \
-	$(foreach t,$(MN_TOPS),$(MN_BUILD)/top_$(t).sim.result) \
-	$(MN_BUILD)/top_small.vl.result
+	$(foreach t,$(MN_TOPS),$(MN_BUILD)/top_$(t).sim.result)
 
-# The large build is not compiled by Verilator here: its C++ build alone runs
-# past half an hour, so its smoke test runs in the simulator only.
+# The smoke test of the tops runs in the simulator only. The top-level tests
+# compile the small build in Verilator already, and the large build's C++
+# alone takes over half an hour.
 
 UNIT_TESTS += test-mn
 

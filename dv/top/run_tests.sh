@@ -21,7 +21,7 @@ mkdir -p "$out/logs" "$out/cov"
 if [ "$runner" = verilator ]; then
   obj="$out/vlt_$build"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --coverage-line --coverage-user -j 0 --top-module tb $defines $sources \
+      --coverage-line --coverage-user -j 0 -CFLAGS -O0 --top-module tb $defines $sources \
       --Mdir "$obj" >"$out/logs/vlt_${build}_build.log" 2>&1; then
     tail -30 "$out/logs/vlt_${build}_build.log"
     echo "0 passed, $# failed"

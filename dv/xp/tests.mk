@@ -6,7 +6,7 @@ XP_TESTS := tb_xp tb_mesh
 XP_SEED ?= 1
 XP_TIMEOUT ?= 1200
 XP_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--coverage-line -O1 -CFLAGS -O1
+	--coverage-line -j 0 -CFLAGS -O0
 
 XP_RESULTS := $(foreach t,$(XP_TESTS),$(XP_BUILD)/$(t).sim.result $(XP_BUILD)/$(t).vl.result)
 XP_COVERAGE := $(foreach t,$(XP_TESTS),$(XP_BUILD)/coverage/$(t).dat)

@@ -357,16 +357,18 @@ module lse_hn_decide
               nv.own_u  = 1'b1;
               nv.own_d  = 1'b0;
               nv.owner  = req.cluster;
-            end else if (owner_o && pres_o == owner_bit) begin
+            end else if (owner_o && pres_o == owner_bit && !clean_unique_lost) begin
               act.snoop    = 1'b1;
               act.snp_op   = SNP_UNIQUE_FWD;
               act.snp_vec  = owner_bit;
               act.complete = 1'b1;
             end else begin
+              // A lost CleanUnique is never forwarded, because an owner would
+              // pass UD_PD and the requester may only get CompData_UC.
               act.snoop     = 1'b1;
               act.snp_op    = SNP_UNIQUE;
-              act.snp_vec   = owner_o ? (pres_o & ~owner_bit) : pres_o;
-              act.fwd_after = owner_o;
+              act.snp_vec   = (owner_o && !clean_unique_lost) ? (pres_o & ~owner_bit) : pres_o;
+              act.fwd_after = owner_o && !clean_unique_lost;
               act.fwd_owner = cur.owner;
               act.complete  = 1'b1;
             end
@@ -509,12 +511,13 @@ module lse_hn_decide
             nv.own_d = 1'b1;
             nv.owner = snoop.owner_sd_idx;
           end
+          // Dirty data passed with a forward still goes to memory.
+          act.memwr = snoop.data && snoop.data_dirty;
           if (!snoop.fwded) begin
             if (snoop.data) begin
               act.send      = 1'b1;
               act.send_resp = grant;
               act.send_now  = 1'b1;
-              act.memwr     = snoop.data_dirty;
             end else begin
               home      = 1'b1;
               home_resp = grant;
@@ -532,8 +535,9 @@ module lse_hn_decide
           if (!snoop.fwded) begin
             if (snoop.data) begin
               act.send      = 1'b1;
-              act.send_resp = snoop.data_dirty ? RESP_UD_PD : RESP_UC;
+              act.send_resp = (snoop.data_dirty && !clean_unique_lost) ? RESP_UD_PD : RESP_UC;
               act.send_now  = 1'b1;
+              act.memwr     = snoop.data_dirty && clean_unique_lost;
             end else begin
               home      = 1'b1;
               home_resp = RESP_UC;
@@ -547,13 +551,13 @@ module lse_hn_decide
           end
           tag_invalidate = left == '0;
           sf_wb_tag_en   = hit && left == '0;
+          act.memwr      = snoop.data && snoop.data_dirty;
           if (!snoop.fwded) begin
             if (snoop.data) begin
               act.send         = 1'b1;
               act.send_resp    = RESP_I;
               act.send_now     = 1'b1;
               act.send_ack_req = req.exp_comp_ack;
-              act.memwr        = snoop.data_dirty;
             end else begin
               home      = 1'b1;
               home_resp = RESP_I;

@@ -49,45 +49,66 @@ module lse_hn_mem
   localparam int unsigned PortWidth = 3;
 
   // JOBS
-  logic [Entries-1:0] rd_todo_q;
-  logic [Entries-1:0] rd_wait_q;
-  logic [Slots-1:0] wr_todo_q;
-  logic [Slots-1:0] wr_wait_q;
-  logic [Slots-1:0] picked_q;
-  logic [Slots-1:0][PortWidth-1:0] port_q;
+  logic   [Entries-1:0]                rd_todo_q;
+  logic   [Entries-1:0]                rd_wait_q;
+  logic   [  Slots-1:0]                wr_todo_q;
+  logic   [  Slots-1:0]                wr_wait_q;
+  logic   [  Slots-1:0]                picked_q;
+  logic   [  Slots-1:0][PortWidth-1:0] port_q;
 
-  // one arbiter over reads then writes
-  localparam int unsigned Jobs = Entries + Slots;
-  logic  [Jobs-1:0] job_req;
-  logic  [Jobs-1:0] job_grant;
-  logic             pick_valid;
-  logic             pick_write;
-  slot_t            pick_slot;
+  // JOB CHOICE
+  // Reads and writes have their own arbiters and take turns. Both request
+  // vectors are registered with the job picked in the same cycle already
+  // removed, so each arbiter starts from a flop.
+  logic   [Entries-1:0]                rd_req_q;
+  logic   [  Slots-1:0]                wr_req_q;
+  logic   [Entries-1:0]                rd_grant;
+  logic   [  Slots-1:0]                wr_grant;
+  logic                                rd_any;
+  logic                                wr_any;
+  logic                                write_turn_q;
+  logic                                pick_valid;
+  logic                                pick_write;
+  slot_t                               pick_slot;
+  entry_t                              rd_slot;
+  slot_t                               wr_slot;
 
-  always_comb begin
-    job_req = {wr_todo_q & ~picked_q, rd_todo_q & ~picked_q[Entries-1:0]};
-  end
+  assign rd_any     = rd_req_q != '0;
+  assign wr_any     = wr_req_q != '0;
+  assign pick_valid = rd_any || wr_any;
+  assign pick_write = wr_any && (!rd_any || write_turn_q);
 
   lse_arb_rr #(
-      .Requesters(Jobs)
-  ) u_arb (
+      .Requesters(Entries)
+  ) u_rd_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (job_req),
-      .grant  (job_grant),
-      .advance(pick_valid)
+      .req    (rd_req_q),
+      .grant  (rd_grant),
+      .advance(pick_valid && !pick_write)
+  );
+
+  lse_arb_rr #(
+      .Requesters(Slots)
+  ) u_wr_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (wr_req_q),
+      .grant  (wr_grant),
+      .advance(pick_write)
   );
 
   always_comb begin
-    pick_valid = job_req != '0;
-    pick_write = 1'b0;
-    pick_slot  = '0;
-    for (int j = 0; j < Jobs; j++) begin
-      if (job_grant[j]) begin
-        pick_write = j >= Entries;
-        pick_slot  = (j >= Entries) ? slot_t'(j - Entries) : slot_t'(j);
-      end
-    end
+    rd_slot = '0;
+    wr_slot = '0;
+    for (int e = 0; e < Entries; e++) if (rd_grant[e]) rd_slot = entry_t'(e);
+    for (int j = 0; j < Slots; j++) if (wr_grant[j]) wr_slot = slot_t'(j);
+    pick_slot = pick_write ? wr_slot : slot_t'(rd_slot);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_turn_q <= 1'b0;
+    else if (pick_valid) write_turn_q <= !pick_write;
   end
 
   // ADDRESS MAP, two stages
@@ -175,20 +196,70 @@ module lse_hn_mem
   end
 
   // STATE
-  entry_t fill_entry;
-  logic   fill_any;
+  // The last fill beat comes late from the DAT queue, so it is registered
+  // before its port count is lowered. A read count is then one too high for a
+  // cycle, which only delays the next read.
+  logic   [Entries-1:0] fill_done_q;
+  entry_t               fill_entry;
+  logic                 fill_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill_done_q <= '0;
+    else fill_done_q <= fill_done;
+  end
 
   always_comb begin
     fill_any   = 1'b0;
     fill_entry = '0;
     for (int e = 0; e < Entries; e++) begin
-      if (fill_done[e]) begin
+      if (fill_done_q[e]) begin
         fill_any   = 1'b1;
         fill_entry = entry_t'(e);
       end
     end
   end
 
+  logic [Entries-1:0] rd_todo_d;
+  logic [Entries-1:0] rd_wait_d;
+  logic [  Slots-1:0] wr_todo_d;
+  logic [  Slots-1:0] wr_wait_d;
+  logic [  Slots-1:0] picked_d;
+
+  always_comb begin
+    rd_todo_d = rd_todo_q;
+    rd_wait_d = rd_wait_q;
+    wr_todo_d = wr_todo_q;
+    wr_wait_d = wr_wait_q;
+    picked_d  = picked_q;
+    if (job_q[1].valid) begin
+      picked_d[job_q[1].slot] = 1'b0;
+      if (issue) begin
+        if (job_q[1].write) begin
+          wr_todo_d[job_q[1].slot] = 1'b0;
+          wr_wait_d[job_q[1].slot] = 1'b1;
+        end else begin
+          rd_todo_d[entry_t'(job_q[1].slot)] = 1'b0;
+          rd_wait_d[entry_t'(job_q[1].slot)] = 1'b1;
+        end
+      end
+    end
+    if (fill_any) rd_wait_d[fill_entry] = 1'b0;
+    if (comp_valid) wr_wait_d[comp_slot] = 1'b0;
+    if (act.valid && act.fill) rd_todo_d[act.entry] = 1'b1;
+    if (act.valid && act.memwr) wr_todo_d[slot_t'(act.entry)] = 1'b1;
+    if (vb_write_valid) wr_todo_d[slot_t'(Entries)+slot_t'(vb_write_idx)] = 1'b1;
+  end
+
+  logic [Slots-1:0] picked_next;
+
+  always_comb begin
+    picked_next = picked_d;
+    if (pick_write) picked_next = picked_next | wr_grant;
+    else if (pick_valid) picked_next = picked_next | Slots'(rd_grant);
+  end
+
+  // The pick of this cycle is masked with the grant vectors, which arrive
+  // late, so only the last AND sits behind the arbiters.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_todo_q  <= '0;
@@ -196,24 +267,20 @@ module lse_hn_mem
       wr_todo_q  <= '0;
       wr_wait_q  <= '0;
       picked_q   <= '0;
+      rd_req_q   <= '0;
+      wr_req_q   <= '0;
       port_q     <= '0;
       rd_count_q <= '0;
       wr_count_q <= '0;
     end else begin
-      if (pick_valid) picked_q[pick_slot] <= 1'b1;
-      if (job_q[1].valid) begin
-        picked_q[job_q[1].slot] <= 1'b0;
-        if (issue) begin
-          port_q[job_q[1].slot] <= issue_port;
-          if (job_q[1].write) begin
-            wr_todo_q[job_q[1].slot] <= 1'b0;
-            wr_wait_q[job_q[1].slot] <= 1'b1;
-          end else begin
-            rd_todo_q[entry_t'(job_q[1].slot)] <= 1'b0;
-            rd_wait_q[entry_t'(job_q[1].slot)] <= 1'b1;
-          end
-        end
-      end
+      rd_todo_q <= rd_todo_d;
+      rd_wait_q <= rd_wait_d;
+      wr_todo_q <= wr_todo_d;
+      wr_wait_q <= wr_wait_d;
+      picked_q  <= picked_next;
+      rd_req_q  <= rd_todo_d & ~picked_next[Entries-1:0];
+      wr_req_q  <= wr_todo_d & ~picked_next;
+      if (issue) port_q[job_q[1].slot] <= issue_port;
       for (int p = 0; p < MaxMemPorts; p++) begin
         rd_count_q[p] <= rd_count_q[p]
             + LimitWidth'(issue && !job_q[1].write && issue_port == PortWidth'(p))
@@ -222,11 +289,6 @@ module lse_hn_mem
             + LimitWidth'(issue && job_q[1].write && issue_port == PortWidth'(p))
             - LimitWidth'(comp_valid && wr_wait_q[comp_slot] && port_q[comp_slot] == PortWidth'(p));
       end
-      if (fill_any) rd_wait_q[fill_entry] <= 1'b0;
-      if (comp_valid) wr_wait_q[comp_slot] <= 1'b0;
-      if (act.valid && act.fill) rd_todo_q[act.entry] <= 1'b1;
-      if (act.valid && act.memwr) wr_todo_q[slot_t'(act.entry)] <= 1'b1;
-      if (vb_write_valid) wr_todo_q[slot_t'(Entries)+slot_t'(vb_write_idx)] <= 1'b1;
     end
   end
 

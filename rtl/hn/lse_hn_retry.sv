@@ -4,7 +4,6 @@ module lse_hn_retry
   import lse_hn_pkg::*;
 #(
     parameter node_id_t NodeId = '0,
-    parameter int unsigned Entries = 64,
     parameter int unsigned Requesters = 32,
     localparam int unsigned CountWidth = EntryWidth + 1
 ) (
@@ -53,54 +52,113 @@ module lse_hn_retry
   assign req_is_pcrd_return = req_flit.opcode == REQ_PCRD_RETURN;
   assign req_needs_entry    = req_valid && !req_is_pcrd_return;
 
-  // SHORTFALL PER CLASS
+  // CLASS MARGINS, one cycle ahead
+  // The sums are taken from the registered counters and compared with the
+  // margins needed for up to two more consumed entries. The last cycle's
+  // admission, grant and RetryAck are not in the counters the sums came from,
+  // so the decision asks for one more free entry per such event. Credit
+  // admissions, PCrdReturn and retirement never lower a margin and are left
+  // out, so with no consuming event the fit is exact.
+  localparam int unsigned SumWidth = CountWidth + 3;
+  localparam int unsigned Spare = 3;
+
   logic [QosClasses-1:0][CountWidth-1:0] shortfall;
-  logic [CountWidth+1:0]                 granted_total;
-  logic [CountWidth+1:0]                 avail;
-  logic [QosClasses-1:0][CountWidth+1:0] others_short;
-  logic [QosClasses-1:0]                 class_fits;
+  logic [  SumWidth-1:0]                 granted_total;
+  logic [  SumWidth-1:0]                 avail;
+  logic [QosClasses-1:0][  SumWidth-1:0] others_short;
+  logic [  SumWidth-1:0]                 owed_total_q;
 
   always_comb begin
     granted_total = '0;
     for (int c = 0; c < QosClasses; c++) begin
       shortfall[c] = (used_q[c] + granted_q[c] < cfg_class_min[c]) ?
           CountWidth'(cfg_class_min[c] - used_q[c] - granted_q[c]) : '0;
-      granted_total += (CountWidth + 2)'(granted_q[c]);
+      granted_total += SumWidth'(granted_q[c]);
     end
-    avail = ((CountWidth + 2)'(trk_free_count) > granted_total) ?
-        (CountWidth + 2)'(trk_free_count) - granted_total : '0;
+    avail = (SumWidth'(trk_free_count) > granted_total) ?
+        SumWidth'(trk_free_count) - granted_total : '0;
     for (int c = 0; c < QosClasses; c++) begin
       others_short[c] = '0;
-      for (int o = 0; o < QosClasses; o++)
-      if (o != c) others_short[c] += (CountWidth + 2)'(shortfall[o]);
-      class_fits[c] = avail > others_short[c];
+      for (int o = 0; o < QosClasses; o++) if (o != c) others_short[c] += SumWidth'(shortfall[o]);
+    end
+  end
+
+  logic [QosClasses-1:0][Spare-1:0] fits_q;  // avail > others' shortfall + k
+  logic [QosClasses-1:0][Spare-1:0] fresh_q;  // the same, plus every owed grant
+  logic [QosClasses-1:0]            short_q;  // class below its minimum
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fits_q  <= '0;
+      fresh_q <= '0;
+      short_q <= '0;
+    end else begin
+      for (int c = 0; c < QosClasses; c++) begin
+        for (int k = 0; k < Spare; k++) begin
+          fits_q[c][k]  <= avail > others_short[c] + SumWidth'(k);
+          fresh_q[c][k] <= avail > others_short[c] + owed_total_q + SumWidth'(k);
+        end
+        short_q[c] <= shortfall[c] != '0;
+      end
+    end
+  end
+
+  // EVENTS NOT YET IN THE MARGINS
+  logic       consume;
+  logic       consume_q;
+  logic       grant_q;
+  logic       push_q;
+  logic [1:0] fit_spare;
+  logic [1:0] fresh_spare;
+
+  assign fit_spare   = 2'(consume_q) + 2'(grant_q);
+  assign fresh_spare = 2'(consume_q) + 2'(push_q);
+
+  logic [QosClasses-1:0] class_fits;
+  logic [QosClasses-1:0] class_fresh;
+
+  always_comb begin
+    for (int c = 0; c < QosClasses; c++) begin
+      class_fits[c]  = fits_q[c][fit_spare];
+      class_fresh[c] = fresh_q[c][fresh_spare];
     end
   end
 
   // OWED GRANTS
-  logic   [CountWidth+1:0] owed_total_q;
-  logic                    owed_push;
+  logic   owed_push;
 
   // ADMISSION
   // A fresh request is admitted only when the free entries cover every grant
   // still owed to retried requesters, so it never takes an entry one of them
   // is waiting for. Admitting only while nobody waits let RetryAcks crowd out
   // the grants and kept the tracker nearly empty under load.
-  logic                    fresh_admit;
-  logic                    credit_admit;
-  logic                    req_retry;
-  logic                    grant_fire;
-  logic                    grant_found;
-  class_t                  grant_class;
+  logic   fresh_admit;
+  logic   credit_admit;
+  logic   req_retry;
+  logic   grant_fire;
+  logic   grant_found;
+  class_t grant_class;
 
-  assign fresh_admit = req_flit.allow_retry &&
-      (32'(avail) > 32'(others_short[req_class]) + 32'(owed_total_q));
+  assign fresh_admit = req_flit.allow_retry && class_fresh[req_class];
   assign credit_admit = !req_flit.allow_retry && (granted_q[req_class] != '0);
   assign req_bad_credit = req_needs_entry && !req_flit.allow_retry && (granted_q[req_class] == '0);
   assign req_admit      = req_needs_entry && (fresh_admit || credit_admit || (req_bad_credit && class_fits[req_class]));
   assign req_retry = req_needs_entry && !req_admit && !grant_found;
   // A waiting grant goes before a new RetryAck, so the REQ head waits a cycle.
   assign req_stall = req_needs_entry && !req_admit && (grant_found || !rsp_ready);
+  assign consume = req_admit && !credit_admit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      consume_q <= 1'b0;
+      grant_q   <= 1'b0;
+      push_q    <= 1'b0;
+    end else begin
+      consume_q <= consume;
+      grant_q   <= grant_fire;
+      push_q    <= owed_push;
+    end
+  end
 
   // GRANT QUEUES
   logic [QosClasses-1:0]                                          queue_push;
@@ -133,6 +191,7 @@ module lse_hn_retry
 
   // GRANT CHOICE
   // A class below its minimum goes first, then the highest class that fits.
+  // The minimum test uses last cycle's counts, which only changes the order.
 
   always_comb begin
     grant_found = 1'b0;
@@ -144,7 +203,7 @@ module lse_hn_retry
       end
     end
     for (int c = 0; c < QosClasses; c++) begin
-      if (queue_valid[c] && class_fits[c] && shortfall[c] != '0) begin
+      if (queue_valid[c] && class_fits[c] && short_q[c]) begin
         grant_class = class_t'(c);
       end
     end
@@ -186,7 +245,7 @@ module lse_hn_retry
     end else begin
       if (owed_push) owed_q[req_class][retry_id] <= owed_q[req_class][retry_id] + 1'b1;
       if (grant_fire) owed_q[grant_class][grant_id] <= owed_q[grant_class][grant_id] - 1'b1;
-      owed_total_q <= owed_total_q + (CountWidth + 2)'(owed_push) - (CountWidth + 2)'(grant_fire);
+      owed_total_q <= owed_total_q + SumWidth'(owed_push) - SumWidth'(grant_fire);
     end
   end
 

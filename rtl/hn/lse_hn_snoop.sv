@@ -88,8 +88,21 @@ module lse_hn_snoop
   cidx_t                sel_cluster;
   logic                 send;
 
-  always_comb begin
-    for (int e = 0; e < Entries; e++) has_todo[e] = todo_q[e] != '0 || vtodo_q[e] != '0;
+  // Pending flags are registered to keep the vector reduction off the
+  // arbiter path. An entry whose last snoop just left may then be picked once
+  // more and is passed over when its vector is found empty.
+  logic   [Entries-1:0] vhas_todo;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      has_todo  <= '0;
+      vhas_todo <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        has_todo[e]  <= todo_q[e] != '0 || vtodo_q[e] != '0;
+        vhas_todo[e] <= vtodo_q[e] != '0;
+      end
+    end
   end
 
   lse_arb_rr #(
@@ -127,7 +140,7 @@ module lse_hn_snoop
       for (int e = 0; e < Entries; e++) begin
         if (arb_grant[e]) begin
           sel_entry_q  <= entry_t'(e);
-          sel_victim_q <= vtodo_q[e] != '0;
+          sel_victim_q <= vhas_todo[e];
         end
       end
     end

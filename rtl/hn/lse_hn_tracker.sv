@@ -195,7 +195,6 @@ module lse_hn_tracker
 
   lse_hn_retry #(
       .NodeId    (NodeId),
-      .Entries   (Entries),
       .Requesters(Requesters)
   ) u_retry (
       .clk           (clk),

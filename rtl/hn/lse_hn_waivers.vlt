@@ -13,7 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hn/lse_hn_regs.sv" -match "*own_rsp_q*"
 
 // Admission reads the class, source and retry fields of a request only.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hn/lse_hn_retry.sv" -match "*req_flit*"
-lint_off -rule UNUSEDPARAM -file "*rtl/hn/lse_hn_retry.sv" -match "*Entries*"
 // Pushes follow RetryAcks and grants, which the queue depth bounds by the requester count.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hn/lse_hn_retry.sv" -match "*queue_ready*"
 

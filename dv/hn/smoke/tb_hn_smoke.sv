@@ -7,7 +7,7 @@ module tb;
   parameter int unsigned RandomOps = 400;
 
   localparam int unsigned Clusters = 4;
-  localparam int unsigned Lines = 36;
+  localparam int unsigned Lines = 40;
   localparam node_id_t HomeId = 7'h02;
 
   function automatic logic [15:0][6:0] cluster_ids();
@@ -180,24 +180,41 @@ module tb;
   endfunction
 
   // CLUSTER MODELS
-  state_e          cstate                                                  [Clusters] [Lines];
-  logic     [63:0] cdata                                                   [Clusters] [Lines];
-  bit              pend                                                    [Clusters] [Lines];
-  req_op_e         pend_op                                                 [Clusters] [Lines];
-  bit              retried                                                 [Clusters] [Lines];
-  int              pcredits                                                [Clusters];
-  int              beats                                                   [Clusters] [Lines];
-  logic     [63:0] rx_value                                                [Clusters] [Lines];
-  resp_e           rx_resp                                                 [Clusters] [Lines];
-  bit              rx_poison                                               [Clusters] [Lines];
-  int              snoops_seen                                             [Clusters];
-  int              retry_acks = 0;
-  int              pcrd_grants = 0;
-  int              snp_fwd_count = 0;
-  int              mem_reads = 0;
-  int              mem_writes = 0;
-  logic     [63:0] pend_wr_value                                           [Clusters] [Lines];
-  byte_en_t        ptl_byte_en = '1;  // byte enables of partial write data
+  state_e cstate[Clusters][Lines];
+  logic [63:0] cdata[Clusters][Lines];
+  bit pend[Clusters][Lines];
+  req_op_e pend_op[Clusters][Lines];
+  bit retried[Clusters][Lines];
+  int pcredits[Clusters];
+  int beats[Clusters][Lines];
+  logic [63:0] rx_value[Clusters][Lines];
+  resp_e rx_resp[Clusters][Lines];
+  bit rx_poison[Clusters][Lines];
+  int snoops_seen[Clusters];
+  int retry_acks = 0;
+  int pcrd_grants = 0;
+  int snp_fwd_count = 0;
+  int mem_reads = 0;
+  int mem_writes = 0;
+  logic [63:0] pend_wr_value[Clusters][Lines];
+  byte_en_t ptl_byte_en = '1;  // byte enables of partial write data
+  int line_snoops[Clusters][Lines];
+  snp_op_e last_snoop[Clusters][Lines];
+  bit got_data[Clusters][Lines];
+
+  // HELD SNOOP ANSWERS
+  // A test holds a cluster's snoop answers to check what the home may not
+  // send before they arrive. Forwarded data is never held.
+  bit hold[Clusters];
+  bit pass_dirty = 1'b0;  // owners answer a Fwd snoop with SC_PD data
+  rsp_flit_t held_rsp[$];
+  dat_flit_t held_dat[$];
+
+  task automatic release_held();
+    for (int c = 0; c < Clusters; c++) hold[c] = 1'b0;
+    while (held_rsp.size() > 0) q_rsp.push_back(held_rsp.pop_front());
+    while (held_dat.size() > 0) q_dat.push_back(held_dat.pop_front());
+  endtask
 
   function automatic txn_id_t txn_of(int c, int l);
     return txn_id_t'((c << 6) | l);
@@ -226,6 +243,7 @@ module tb;
     pend_op[c][l] = op;
     retried[c][l] = 1'b0;
     beats[c][l]   = 0;
+    got_data[c][l] = 1'b0;
     if (op == REQ_EVICT) begin
       cstate[c][l] = I;
     end
@@ -265,11 +283,15 @@ module tb;
     int l = line_index(s.addr[PaWidth-1:6]);
     bit wb_pending;
     node_id_t home = s.src_id;
+    int rsp_mark = q_rsp.size();
+    int dat_mark = q_dat.size();
     snoops_seen[c]++;
     if (l < 0) begin
       check(0, "snoop for an unknown line");
       return;
     end
+    line_snoops[c][l]++;
+    last_snoop[c][l] = s.opcode;
     wb_pending = pend[c][l] &&
         pend_op[c][l] inside {REQ_WRITE_BACK_FULL, REQ_WRITE_EVICT_FULL, REQ_WRITE_BACK_PTL};
     if (cstate[c][l] == I) begin
@@ -304,10 +326,24 @@ module tb;
       int t = cluster_of(s.fwd_nid);
       resp_e give;
       rsp_flit_t r;
+      bit passed_dirty = 1'b0;
       snp_fwd_count++;
       if (s.opcode == SNP_UNIQUE_FWD) begin
         give = (cstate[c][l] inside {UD, SD}) ? RESP_UC_PD : RESP_UC;
         cstate[c][l] = I;
+      end else if (pass_dirty && cstate[c][l] inside {UD, SD}) begin
+        // the dirty data goes back to the home and the owner keeps SC
+        give = RESP_SC;
+        cstate[c][l] = SC;
+        for (int b = 0; b < 2; b++) begin
+          dat_flit_t d = make_dat(
+              ClusterIds[c], home, s.txn_id, DAT_SNP_RESP_DATA_FWDED, RESP_SC_PD, b[0], cdata[c][l]
+          );
+          d.fwd_state = give;
+          d.hdr_par   = dat_hdr_parity(d);
+          q_dat.push_back(d);
+        end
+        passed_dirty = 1'b1;
       end else begin
         give = RESP_SC;
         if (cstate[c][l] == UD) cstate[c][l] = SD;
@@ -322,18 +358,30 @@ module tb;
         d.comp_ack_req = 1'b1;
         cluster_dat(t, d);
       end
-      r = make_rsp(
-          ClusterIds[c],
-          home,
-          s.txn_id,
-          RSP_SNP_RESP_FWDED,
-          cstate[c][l] == SD ? RESP_SD : cstate[c][l] == SC ? RESP_SC : RESP_I
-      );
-      r.fwd_state = give;
-      r.hdr_par = rsp_hdr_parity(r);
-      q_rsp.push_back(r);
+      if (!passed_dirty) begin
+        r = make_rsp(
+            ClusterIds[c],
+            home,
+            s.txn_id,
+            RSP_SNP_RESP_FWDED,
+            cstate[c][l] == SD ? RESP_SD : cstate[c][l] == SC ? RESP_SC : RESP_I
+        );
+        r.fwd_state = give;
+        r.hdr_par = rsp_hdr_parity(r);
+        q_rsp.push_back(r);
+      end
     end else begin
       check(0, $sformatf("cluster %0d: unexpected snoop %s", c, s.opcode.name()));
+    end
+    if (hold[c]) begin
+      while (q_rsp.size() > rsp_mark) begin
+        held_rsp.push_back(q_rsp[rsp_mark]);
+        q_rsp.delete(rsp_mark);
+      end
+      while (q_dat.size() > dat_mark) begin
+        held_dat.push_back(q_dat[dat_mark]);
+        q_dat.delete(dat_mark);
+      end
     end
   endtask
 
@@ -359,8 +407,9 @@ module tb;
     rx_poison[c][l] = d.poison != '0;
     if (beats[c][l] == 2) begin
       rsp_flit_t ack;
-      pend[c][l]  = 1'b0;
+      pend[c][l] = 1'b0;
       beats[c][l] = 0;
+      got_data[c][l] = 1'b1;
       if (pend_op[c][l] != REQ_READ_NO_SNP) begin
         check(rx_value[c][l] == golden[l], $sformatf(
               "cluster %0d line %0d: CompData %h, expected %h", c, l, rx_value[c][l], golden[l]));
@@ -916,6 +965,161 @@ module tb;
     check_memory();
   endtask
 
+
+  // MODEL CASES
+  // Each case is one row of the home models' test list, with the rule it
+  // checks taken from the home protocol rules.
+  task automatic wait_snoop(int c, int l, int count, int limit = 2000);
+    int n = 0;
+    while (line_snoops[c][l] < count && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    check(line_snoops[c][l] >= count, $sformatf("cluster %0d line %0d is snooped", c, l));
+  endtask
+
+  // Two sharers, the first asks for a unique copy while the second's answer is held.
+  task automatic test_unique_after_invalidate();
+    int n;
+    release_lines(36, 39);
+    for (int k = 0; k < 2; k++) begin
+      int l = 36 + k;
+      req_op_e op = (k == 0) ? REQ_READ_UNIQUE : REQ_CLEAN_UNIQUE;
+      run(0, l, REQ_READ_SHARED);
+      run(1, l, REQ_READ_SHARED);
+      wait_quiet();
+      check(cstate[0][l] == SC && cstate[1][l] == SC, "two sharers before the unique request");
+      n = line_snoops[1][l];
+      hold[1] = 1'b1;
+      issue(0, l, op);
+      wait_snoop(1, l, n + 1);
+      repeat (80) @(posedge clk);
+      check(pend[0][l] && beats[0][l] == 0, $sformatf(
+            "%s: no unique grant while the sharer's answer is outstanding", op.name()));
+      release_held();
+      wait_idle(0, l);
+      check(cstate[0][l] == UC && cstate[1][l] == I, $sformatf(
+            "%s: unique copy after the sharer answered", op.name()));
+      check(got_data[0][l] == (op == REQ_READ_UNIQUE), $sformatf(
+            "%s: completion is %s", op.name(), op == REQ_READ_UNIQUE ? "CompData" : "Comp"));
+      wait_quiet();
+    end
+  endtask
+
+  // SD owner and SC sharer: SnpUnique to the sharer, SnpUniqueFwd to the
+  // owner only after the sharer answered.
+  task automatic test_fwd_after_others();
+    int owner_snoops;
+    int n;
+    release_lines(36, 39);
+    run(0, 38, REQ_READ_UNIQUE);
+    store(0, 38);
+    run(1, 38, REQ_READ_SHARED);
+    wait_quiet();
+    check(cstate[0][38] == SD && cstate[1][38] == SC, "SD owner and SC sharer");
+    owner_snoops = line_snoops[0][38];
+    n = line_snoops[1][38];
+    hold[1] = 1'b1;
+    issue(2, 38, REQ_READ_UNIQUE);
+    wait_snoop(1, 38, n + 1);
+    check(last_snoop[1][38] == SNP_UNIQUE, "the sharer gets SnpUnique");
+    repeat (80) @(posedge clk);
+    check(line_snoops[0][38] == owner_snoops, "no snoop to the owner before the sharer answered");
+    check(pend[2][38], "no completion before the sharer answered");
+    release_held();
+    wait_idle(2, 38);
+    check(last_snoop[0][38] == SNP_UNIQUE_FWD, "the owner gets SnpUniqueFwd after the sharer");
+    check(cstate[2][38] == UD && cstate[0][38] == I && cstate[1][38] == I,
+          "the reader takes the dirty line as UD");
+    wait_quiet();
+  endtask
+
+  // A line in the system cache shared by two clusters: ReadUnique gets the
+  // cache data only after every SnpUnique answer, and memory is not read.
+  task automatic test_unique_on_hit();
+    int reads;
+    int n;
+    release_lines(36, 39);
+    run(0, 39, REQ_READ_SHARED);
+    run(0, 39, REQ_EVICT);
+    wait_quiet();
+    run(1, 39, REQ_READ_SHARED);
+    run(2, 39, REQ_READ_SHARED);
+    wait_quiet();
+    check(cstate[1][39] == SC && cstate[2][39] == SC, "two sharers of a cached line");
+    reads = mem_reads;
+    n = line_snoops[2][39];
+    hold[2] = 1'b1;
+    issue(3, 39, REQ_READ_UNIQUE);
+    wait_snoop(2, 39, n + 1);
+    repeat (80) @(posedge clk);
+    check(pend[3][39] && beats[3][39] == 0, "no CompData while a SnpUnique answer is outstanding");
+    release_held();
+    wait_idle(3, 39);
+    check(cstate[3][39] == UC && cstate[1][39] == I && cstate[2][39] == I,
+          "ReadUnique on a hit leaves one UC copy");
+    check(mem_reads == reads, "ReadUnique on a hit takes the cache data");
+    wait_quiet();
+  endtask
+
+  // A sharer's CleanUnique is serialized behind another cluster's ReadUnique,
+  // which takes its copy, so it is answered with CompData_UC.
+  task automatic test_clean_unique_lost();
+    release_lines(36, 39);
+    run(0, 36, REQ_READ_SHARED);
+    run(1, 36, REQ_READ_SHARED);
+    wait_quiet();
+    issue(2, 36, REQ_READ_UNIQUE);
+    repeat (2) @(posedge clk);
+    issue(0, 36, REQ_CLEAN_UNIQUE);
+    wait_idle(2, 36);
+    wait_idle(0, 36);
+    check(got_data[0][36] && rx_resp[0][36] == RESP_UC,
+          "CleanUnique after losing the copy gets CompData_UC");
+    check(cstate[0][36] == UC && cstate[2][36] == I, "the CleanUnique requester ends UC");
+    wait_quiet();
+  endtask
+
+  // Cases from the top-level tests.
+  // An owner answers SnpSharedFwd by keeping SC and passing the dirty data to
+  // the home, which must write it to memory.
+  task automatic test_dirty_forward();
+    release_lines(36, 39);
+    pass_dirty = 1'b1;
+    run(0, 37, REQ_READ_UNIQUE);
+    store(0, 37);
+    run(1, 37, REQ_READ_SHARED);
+    wait_quiet();
+    pass_dirty = 1'b0;
+    check(cstate[0][37] == SC && cstate[1][37] == SC, "owner keeps SC after passing dirty");
+    check(mem_read(line_addr[37]) == golden[37], "dirty data passed with a forward reaches memory");
+    run(0, 37, REQ_EVICT);
+    run(1, 37, REQ_EVICT);
+    run(3, 37, REQ_READ_SHARED);
+    wait_quiet();
+  endtask
+
+  // A CleanUnique whose copy was taken by a ReadUnique that left the line UD
+  // gets CompData_UC, and the dirty line goes to memory.
+  task automatic test_clean_unique_dirty_owner();
+    release_lines(36, 39);
+    run(1, 38, REQ_READ_UNIQUE);
+    store(1, 38);
+    run(0, 38, REQ_READ_SHARED);
+    wait_quiet();
+    check(cstate[1][38] == SD && cstate[0][38] == SC, "SD owner and SC sharer");
+    issue(2, 38, REQ_READ_UNIQUE);
+    repeat (2) @(posedge clk);
+    issue(0, 38, REQ_CLEAN_UNIQUE);
+    wait_idle(2, 38);
+    wait_idle(0, 38);
+    check(got_data[0][38] && rx_resp[0][38] == RESP_UC,
+          "lost CleanUnique with a dirty owner gets CompData_UC");
+    check(cstate[0][38] == UC && cstate[2][38] == I, "the CleanUnique requester ends UC");
+    wait_quiet();
+    check(mem_read(line_addr[38]) == golden[38], "the dirty line reaches memory");
+  endtask
+
   // hit latency, counted from the slice's REQ ingress register to the first
   // DAT flit on its egress port
   longint req_seen_cycle;
@@ -977,6 +1181,7 @@ module tb;
       golden[l] = init_value(line_addr[l]);
       for (int c = 0; c < Clusters; c++) begin
         cstate[c][l] = I;
+        line_snoops[c][l] = 0;
         pend[c][l] = 1'b0;
         retried[c][l] = 1'b0;
       end
@@ -1001,6 +1206,16 @@ module tb;
     if (name == "all" || name == "latency") test_hit_latency();
     if (name == "all" || name == "partial") test_partial_writes();
     if (name == "all" || name == "maintenance") test_maintenance();
+    if (name == "all" || name == "models") begin
+      test_unique_after_invalidate();
+      test_fwd_after_others();
+      test_unique_on_hit();
+      test_clean_unique_lost();
+    end
+    if (name == "all" || name == "toplevel") begin
+      test_dirty_forward();
+      test_clean_unique_dirty_owner();
+    end
 
     $display(
         "snoops %0d %0d %0d %0d, forwards %0d, memory reads %0d writes %0d, retries %0d, grants %0d",
