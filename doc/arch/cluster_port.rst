@@ -26,6 +26,9 @@ so an answer finds its entry with a plain multiplexer.
      - unused PCrdGrants per home and class, 16 slots
    * - ``lse_cp_regs``
      - registers from 0x300 and the address map window
+   * - ``lse_cp_ram_fifo``
+     - first-word fall-through FIFO on ``lse_ram_1r1w``, used for both DAT
+       ingress buffers
    * - ``lse_cp_pkg``
      - request classes, parity patch helpers, states
    * - ``lse_cluster_port_chk``
@@ -147,18 +150,68 @@ it. The proxy has a picker per output: snoop responses and CompAcks on RSP,
 missing snoop and forwarded beats ahead of missing write beats on DAT, and grant
 returns on REQ.
 
+DAT buffers
+~~~~~~~~~~~
+
+The two DAT ingress buffers (8 beats from the cluster, 4 from the
+crosspoint, 387 bits each) keep their words in ``lse_ram_1r1w``. A two-entry
+flop FIFO in front of the register file holds the head, so the head is still
+read from flops in the cycle it appears. A word goes straight into the head
+when the register file is empty, no read is in flight and the head is not
+full, so an idle buffer keeps the one-cycle latency of ``lse_fifo``. Otherwise
+it is written into the register file, which is read whenever the head, after
+this cycle's pop and with the read in flight, has a free place. A burst that
+arrives behind a stalled head therefore costs no cycle, and the head drains
+at one beat per cycle. The count seen by the credit logic covers the head,
+the read in flight and the register file, so credits are unchanged.
+
+The head FIFO refuses a write while full, even in a cycle that pops. A word
+that arrives in that cycle goes through the register file and comes out a
+cycle later than it would have from flops.
+
 Timing and size
 ~~~~~~~~~~~~~~~
 
-Synthesis of ``lse_cluster_port`` alone with the ASAP7 RVT cells at the slow
-corner met the 3.125 ns clock with 11 ps to spare, after synthesis had traded
-spare time for area (it estimated about 1 ns of spare time for a build for
-speed). The latest path ran from the snoop proxy's candidate through the DAT
-output priority into the write proxy's candidate. The port came to 66,668
-cells, 16,949 of them flops. The DAT FIFOs (8 and 4 beats of 387 bits) and the
-two DAT output registers hold more than a third of the flops. Moving those
-FIFOs into ``lse_ram_1r1w`` would save most of that area and add a cycle, which
-we have not done. No layout was run.
+We synthesized ``lse_cluster_port`` alone (small build parameters, ASAP7 RVT,
+slow corner, 3.125 ns) before and after moving the DAT buffers. The register
+files are left as black boxes, so their area is not in the cell counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - 
+     - flop buffers
+     - register file buffers
+   * - cells
+     - 74,748
+     - 64,166
+   * - flops
+     - 17,013
+     - 13,952
+   * - cell area (um\ :sup:`2`)
+     - 11,479
+     - 9,929
+   * - worst setup slack
+     - +169.1 ps
+     - +214.7 ps
+   * - register files
+     - none
+     - 8 x 387 and 4 x 387
+
+The worst path in both runs starts at the REQ FIFO read pointer and ends in
+the grant table slots. The two DAT output registers are still flops. No layout
+was run.
+
+Top-level read throughput
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the top-level ``throughput`` test (0.557 lines per cycle against 0.8) the
+port is not the limit. Over the 4,000-cycle window the request tables held
+12 to 18 entries on average, and the REQ FIFOs were 6.6 to 7.2 of 8 full
+because the REQ path behind them was backed up by a home slice that kept
+retrying. With 32 requests per cluster in flight the same traffic gives
+0.904 lines per cycle, and the ports then hold about 30 entries each.
+``latency`` is 24 cycles with either buffer type.
 
 Verification
 ~~~~~~~~~~~~
@@ -217,9 +270,11 @@ of the common library active.
      - bad header forwarded and recorded uncontainable, bad data byte poisons
        its granule and is recorded deferred
 
-Results of the last run: 235 passed and 0 failed in each of the four runs. One
-further run in the simulator, from a random initial state of the port's flops
-(seed 3), also passed all 235 checks, but the make target does not run it.
+Results of the last run, after the DAT buffers moved into register files: 257
+passed and 0 failed in each of the four runs. One further run in the
+simulator, from a random initial state of the port's flops (seed 3), passed
+all 235 checks of the time with the flop buffers, but the make target does not
+run it and it was not repeated with the register files.
 Verilator line coverage over ``rtl/cp`` left 21 of 885 annotated lines
 unexecuted, most of them ``default`` arms, the slice-count function that runs
 only at elaboration, and a line of the parity patch for forwarded data. The design lints clean under Verilator ``-Wall``

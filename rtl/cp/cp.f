@@ -5,4 +5,5 @@ rtl/cp/lse_cp_req_table.sv
 rtl/cp/lse_cp_snp_table.sv
 rtl/cp/lse_cp_grant_table.sv
 rtl/cp/lse_cp_regs.sv
+rtl/cp/lse_cp_ram_fifo.sv
 rtl/cp/lse_cluster_port.sv

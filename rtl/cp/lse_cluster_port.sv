@@ -194,7 +194,7 @@ module lse_cluster_port
       .count   (up_rsp_fill)
   );
 
-  lse_fifo #(
+  lse_cp_ram_fifo #(
       .Width($bits(dat_flit_t)),
       .Depth(UpDatDepth)
   ) u_up_dat_fifo (
@@ -238,7 +238,7 @@ module lse_cluster_port
       .count   (unused_xp_rsp_fifo_count)
   );
 
-  lse_fifo #(
+  lse_cp_ram_fifo #(
       .Width($bits(dat_flit_t)),
       .Depth(XpDatDepth)
   ) u_xp_dat_fifo (
