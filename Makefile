@@ -17,7 +17,7 @@ all: lint test elab
 # adds up the steps' own result lines, and a step that failed without one
 # counts as a failure.
 CI_JOBS ?= 4
-CI_STEPS = lint elab $(UNIT_TESTS) mutants
+CI_STEPS = lint elab $(UNIT_TESTS) test-formal-sva formal mutants
 
 ci:
 	@mkdir -p $(BUILD_DIR)/ci
@@ -68,6 +68,7 @@ elab:
 UNIT_TESTS :=
 include $(wildcard dv/*/tests.mk dv/*/*/tests.mk)
 include dv/mutants/targets.mk
+include formal/formal.mk formal/sva/tests.mk
 
 test: $(UNIT_TESTS)
 
@@ -75,6 +76,7 @@ test: $(UNIT_TESTS)
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy
 # of the tree and run against its named test, which must fail.
 build-check: lint-slang
+	@verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/lse_noc_small.f --top-module lse_noc_small
 
 mutants:
 	python3 dv/mutants/mutate.py run --build $(BUILD_DIR)/mutants

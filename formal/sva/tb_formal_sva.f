@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/xp/xp.f
+-f formal/sva/sva.f
