@@ -90,21 +90,26 @@ The sums take most of a cycle, so they are computed from the registered
 counters and compared a cycle ahead against the margins needed for 0, 1 and 2
 more entries. In the decision cycle the slice picks the flag that covers the
 events of the previous cycle that the sums did not see: a fresh admission and
-a grant for the fit test, a fresh admission and a RetryAck for the admission
-test. Credit admissions, PCrdReturn and retirements never lower a margin and
-are not counted, so the test is exact in a cycle after no such event and one
-entry stricter per event otherwise. The "below its minimum" flag that orders
+a grant for the fit test, any admission and a RetryAck for the admission
+test. PCrdReturn and retirements never lower a margin and are not counted, so
+the test is exact in a cycle after no such event and one entry stricter per
+event otherwise. The "below its minimum" flag that orders
 the grant classes is a cycle old, which changes only the order.
 
+- A class has at most ``GrantLimit`` PCrdGrants outstanding (one eighth of
+  the tracker, 8 with 64 entries, and 1 below 16 entries). Its held back
+  count is the smaller of the grants it still owes and its room under the
+  limit (``GrantLimit - granted``).
 - A request with ``allow_retry`` set is admitted only while ``avail`` is
-  greater than the other classes' shortfall plus every grant still owed to a
-  retried requester, so it never takes an entry a waiter is owed.
+  greater than the other classes' shortfall plus the held back count of every
+  class. Every grant the limit allows can therefore still be sent, and a fresh
+  request never takes the entry of the next grant.
 - A request with ``allow_retry`` clear uses one grant of its class.
 - A retried requester is pushed into its class queue once, with a count of
   grants owed. Each cycle with room in the RSP queue, one grant goes to the
-  highest class below its minimum that has waiters and fits, otherwise to the
-  highest class with waiters that fits. The head is popped and pushed back to
-  the tail while it is still owed grants.
+  highest class below its minimum that has waiters, fits and is under its
+  limit, otherwise to the highest such class regardless of the minimum. The
+  head is popped and pushed back to the tail while it is still owed grants.
 - A grant goes before a RetryAck. A request that would be retried while a
   grant is ready waits one cycle at the head of the REQ queue.
 
@@ -112,6 +117,21 @@ The first version admitted a fresh request only while no class had waiters,
 and let a RetryAck block the grant of that cycle. Under load every new request
 was then retried while grants could not leave, and the tracker held about 5
 entries with the RSP queue full of RetryAcks (0.40 requests per cycle).
+
+The second version held back an entry for every owed grant, with no limit.
+When four clusters kept 64 reads each in flight against two slices, the
+opening burst left one slice with about 56 entries reserved by grants whose
+resends sat in the cluster queues behind a full REQ path. Every fresh request
+was retried because the owed grants exceeded the free entries, so the slice
+stayed in that state at 0.38 passes per cycle with 8 valid entries, and the
+small build fell to 0.557 lines per cycle. With the limit, at most 8 entries
+per class wait for resends and the rest are open to fresh requests, so
+RetryAcks are only sent while the free entries are down to those held back. A waiter still gets its
+grant in queue order, because the held back entries cover every grant the
+limit allows and each resend or PCrdReturn makes room for the next one. A
+request retried under load now waits longer for its grant (the queue drains
+at up to ``GrantLimit`` grants per resend round trip), which we accept in
+return for a full tracker.
 
 Reset minimums are 4 per class with 32 entries or more, and 0 below that,
 because four classes of four would not fit a small tracker.
@@ -461,22 +481,43 @@ MakeInvalid of two sharers, each checked against the memory model.
        operations on four lines, 20 lines in one filter set, hit latency,
        partial writes, MakeUnique, cache maintenance, the model cases and
        the top-level cases
-     - 15,354 passed, 0 failed (Verilator 15,203, 0 failed)
+     - 15,257 passed, 0 failed (Verilator 15,203, 0 failed)
    * - ``hn_smoke_random_2``
      - 3,000 random operations, seed 2
-     - 10,767 passed, 0 failed
+     - 10,830 passed, 0 failed
    * - ``hn_smoke_retry``
      - 8 entries, 2,000 random operations with RetryAck and PCrdGrant
-     - 8,601 passed, 0 failed
+     - 8,459 passed, 0 failed
    * - ``hn_smoke_small_filter``
      - 4 filter sets, every test, so most fills evict a filter way
-     - 15,690 passed, 0 failed
+     - 15,790 passed, 0 failed
+   * - ``hn_smoke_replace``
+     - 16 fills and 80 reads in a fixed random order of 20 lines of one
+       cache set, each hit or miss checked against a reference pseudo-LRU
+     - 7,852 passed, 0 failed
+   * - ``hn_smoke_victim_race``
+     - a request to a filter victim line at 49 offsets around the victim's
+       release, one of them in the release cycle
+     - 9,868 passed, 0 failed
 
 The top-level group covers two failures seen at the top level: dirty data
 passed to the home with a forward (SnpRespDataFwded SC_PD) must reach memory,
 and a CleanUnique that lost its copy to a dirty owner must get CompData UC
 with the dirty line written to memory. Both tests fail on the previous
 decision logic and pass now.
+
+The replacement run checks that only installs and hits that send data touch
+the cache pseudo-LRU, so an extra touch on a miss or an Evict changes which
+line a later miss replaces. The victim race run checks that a request whose
+line is a victim being released (without the victim buffer) in its
+allocation cycle does not wait for that victim, because a wait begun in the
+release cycle would never be woken. The testbench counts the allocations that
+meet a release and fails when none did. Both runs were added to catch
+mutants 28 and 29 of the mutation list, and ``mutate.py run --unit hn``
+reports both killed. Mutant 32 (the free entry search in the tracker started
+two entries past the end) survives. Its extra indices read past the free
+vector, which simulation returns as unknown or zero, so no simulation test
+can catch it.
 
 The slice testbench in ``dv/hn`` was run with seed 1. ``make test-hn`` (17
 tests, each on the simulator and on Verilator) passes all 34 runs.
@@ -503,6 +544,11 @@ We synthesized the slice at the sizes of both builds (ASAP7 slow corner,
    * - large
      - +118.8 ps
      - pass arbiter, from the write-back bank to the issue register
+
+After the PCrdGrant limit the small slice was synthesized again and meets
+the clock with +54.5 ps (worst path from the snoop engine into the pass
+request flags). No retry path is among its 200 worst ends. The large slice
+was not run again.
 
 Before the changes the slice missed by 99.2 ps (small) and 190.3 ps (large).
 The failing paths were the class sums of the admission feeding the grant

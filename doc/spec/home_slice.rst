@@ -38,6 +38,12 @@ above. Requests without ``allow_retry`` must use a grant of the class named by
 ``qos[3:2]``; one that finds no grant is still admitted when an entry is free
 and is recorded as a protocol error.
 
+A class has at most one PCrdGrant outstanding per eight tracker entries (8 in
+both builds, and 1 in a tracker of fewer than 16 entries), so
+``CLASS_GRANTED`` never exceeds that limit. Grants of a class go to its
+retried requesters oldest first, and a requester owed several grants goes
+back to the end of the queue after each one.
+
 Completions
 ~~~~~~~~~~~
 

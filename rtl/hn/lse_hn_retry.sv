@@ -5,6 +5,7 @@ module lse_hn_retry
 #(
     parameter node_id_t NodeId = '0,
     parameter int unsigned Requesters = 32,
+    parameter int unsigned GrantLimit = 8,  // PCrdGrants outstanding per class
     localparam int unsigned CountWidth = EntryWidth + 1
 ) (
     input logic clk,
@@ -56,17 +57,19 @@ module lse_hn_retry
   // The sums are taken from the registered counters and compared with the
   // margins needed for up to two more consumed entries. The last cycle's
   // admission, grant and RetryAck are not in the counters the sums came from,
-  // so the decision asks for one more free entry per such event. Credit
-  // admissions, PCrdReturn and retirement never lower a margin and are left
-  // out, so with no consuming event the fit is exact.
+  // so the decision asks for one more free entry per such event. PCrdReturn
+  // and retirement never lower a margin and are left out, so with no
+  // consuming event the fit is exact.
   localparam int unsigned SumWidth = CountWidth + 3;
   localparam int unsigned Spare = 3;
+  localparam int unsigned OwedCountWidth = $clog2(Requesters * ((1 << OwedWidth) - 1) + 1);
 
-  logic [QosClasses-1:0][CountWidth-1:0] shortfall;
-  logic [  SumWidth-1:0]                 granted_total;
-  logic [  SumWidth-1:0]                 avail;
-  logic [QosClasses-1:0][  SumWidth-1:0] others_short;
-  logic [  SumWidth-1:0]                 owed_total_q;
+  logic [QosClasses-1:0][    CountWidth-1:0] shortfall;
+  logic [  SumWidth-1:0]                     granted_total;
+  logic [  SumWidth-1:0]                     avail;
+  logic [QosClasses-1:0][      SumWidth-1:0] others_short;
+  logic [  SumWidth-1:0]                     held_back;
+  logic [QosClasses-1:0][OwedCountWidth-1:0] owed_class_q;
 
   always_comb begin
     granted_total = '0;
@@ -75,6 +78,16 @@ module lse_hn_retry
           CountWidth'(cfg_class_min[c] - used_q[c] - granted_q[c]) : '0;
       granted_total += SumWidth'(granted_q[c]);
     end
+
+    // entries kept for grants still to be sent, at most the limit per class
+    held_back = '0;
+    for (int c = 0; c < QosClasses; c++) begin
+      logic [SumWidth-1:0] room;
+      room = (SumWidth'(granted_q[c]) < SumWidth'(GrantLimit)) ?
+          SumWidth'(GrantLimit) - SumWidth'(granted_q[c]) : '0;
+      held_back += (owed_class_q[c] < OwedCountWidth'(room)) ? SumWidth'(owed_class_q[c]) : room;
+    end
+
     avail = (SumWidth'(trk_free_count) > granted_total) ?
         SumWidth'(trk_free_count) - granted_total : '0;
     for (int c = 0; c < QosClasses; c++) begin
@@ -84,7 +97,7 @@ module lse_hn_retry
   end
 
   logic [QosClasses-1:0][Spare-1:0] fits_q;  // avail > others' shortfall + k
-  logic [QosClasses-1:0][Spare-1:0] fresh_q;  // the same, plus every owed grant
+  logic [QosClasses-1:0][Spare-1:0] fresh_q;  // the same, plus the held back grants
   logic [QosClasses-1:0]            short_q;  // class below its minimum
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,7 +109,7 @@ module lse_hn_retry
       for (int c = 0; c < QosClasses; c++) begin
         for (int k = 0; k < Spare; k++) begin
           fits_q[c][k]  <= avail > others_short[c] + SumWidth'(k);
-          fresh_q[c][k] <= avail > others_short[c] + owed_total_q + SumWidth'(k);
+          fresh_q[c][k] <= avail > others_short[c] + held_back + SumWidth'(k);
         end
         short_q[c] <= shortfall[c] != '0;
       end
@@ -104,15 +117,19 @@ module lse_hn_retry
   end
 
   // EVENTS NOT YET IN THE MARGINS
+  // A credit admission frees room under the grant limit, so it can raise
+  // the held back count by one like a RetryAck does. Admission and RetryAck
+  // never happen in one cycle.
   logic       consume;
   logic       consume_q;
+  logic       admit_q;
   logic       grant_q;
   logic       push_q;
   logic [1:0] fit_spare;
   logic [1:0] fresh_spare;
 
   assign fit_spare   = 2'(consume_q) + 2'(grant_q);
-  assign fresh_spare = 2'(consume_q) + 2'(push_q);
+  assign fresh_spare = 2'(admit_q) + 2'(push_q);
 
   logic [QosClasses-1:0] class_fits;
   logic [QosClasses-1:0] class_fresh;
@@ -128,10 +145,11 @@ module lse_hn_retry
   logic   owed_push;
 
   // ADMISSION
-  // A fresh request is admitted only when the free entries cover every grant
-  // still owed to retried requesters, so it never takes an entry one of them
-  // is waiting for. Admitting only while nobody waits let RetryAcks crowd out
-  // the grants and kept the tracker nearly empty under load.
+  // A fresh request is admitted only when the free entries cover the grants
+  // that can still be sent under the limit, so it never takes an entry a
+  // waiter is about to be granted. Reserving an entry for every owed grant
+  // let the reservations fill the tracker while the resends were stuck behind
+  // a full REQ path.
   logic   fresh_admit;
   logic   credit_admit;
   logic   req_retry;
@@ -151,10 +169,12 @@ module lse_hn_retry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       consume_q <= 1'b0;
+      admit_q   <= 1'b0;
       grant_q   <= 1'b0;
       push_q    <= 1'b0;
     end else begin
       consume_q <= consume;
+      admit_q   <= req_admit;
       grant_q   <= grant_fire;
       push_q    <= owed_push;
     end
@@ -192,18 +212,22 @@ module lse_hn_retry
   // GRANT CHOICE
   // A class below its minimum goes first, then the highest class that fits.
   // The minimum test uses last cycle's counts, which only changes the order.
+  logic [QosClasses-1:0] below_limit_q;
+  logic [QosClasses-1:0] grant_ok;
+
+  assign grant_ok = queue_valid & class_fits & below_limit_q;
 
   always_comb begin
     grant_found = 1'b0;
     grant_class = '0;
     for (int c = 0; c < QosClasses; c++) begin
-      if (queue_valid[c] && class_fits[c]) begin
+      if (grant_ok[c]) begin
         grant_found = 1'b1;
         grant_class = class_t'(c);
       end
     end
     for (int c = 0; c < QosClasses; c++) begin
-      if (queue_valid[c] && class_fits[c] && short_q[c]) begin
+      if (grant_ok[c] && short_q[c]) begin
         grant_class = class_t'(c);
       end
     end
@@ -241,19 +265,23 @@ module lse_hn_retry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q       <= '0;
-      owed_total_q <= '0;
+      owed_class_q <= '0;
     end else begin
       if (owed_push) owed_q[req_class][retry_id] <= owed_q[req_class][retry_id] + 1'b1;
       if (grant_fire) owed_q[grant_class][grant_id] <= owed_q[grant_class][grant_id] - 1'b1;
-      owed_total_q <= owed_total_q + SumWidth'(owed_push) - SumWidth'(grant_fire);
+      for (int c = 0; c < QosClasses; c++) begin
+        owed_class_q[c] <= owed_class_q[c] + OwedCountWidth'(owed_push && req_class == class_t'(c))
+            - OwedCountWidth'(grant_fire && grant_class == class_t'(c));
+      end
     end
   end
 
   // CLASS COUNTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_q    <= '0;
-      granted_q <= '0;
+      used_q        <= '0;
+      granted_q     <= '0;
+      below_limit_q <= '1;
     end else begin
       for (int c = 0; c < QosClasses; c++) begin
         logic [CountWidth-1:0] used_next;
@@ -266,8 +294,9 @@ module lse_hn_retry
             (req_is_pcrd_return || (req_admit && !req_flit.allow_retry)))
           granted_next = granted_next - 1'b1;
         if (grant_fire && grant_class == class_t'(c)) granted_next = granted_next + 1'b1;
-        used_q[c]    <= used_next;
-        granted_q[c] <= granted_next;
+        used_q[c]        <= used_next;
+        granted_q[c]     <= granted_next;
+        below_limit_q[c] <= granted_next < CountWidth'(GrantLimit);
       end
     end
   end

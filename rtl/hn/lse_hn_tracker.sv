@@ -195,7 +195,8 @@ module lse_hn_tracker
 
   lse_hn_retry #(
       .NodeId    (NodeId),
-      .Requesters(Requesters)
+      .Requesters(Requesters),
+      .GrantLimit((Entries >= 16) ? Entries >> 3 : 1)
   ) u_retry (
       .clk           (clk),
       .rst_n         (rst_n),

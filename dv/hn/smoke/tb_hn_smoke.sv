@@ -1162,6 +1162,147 @@ module tb;
     check(worst > 0 && worst <= 11, $sformatf("hit latency %0d cycles within 11", worst));
   endtask
 
+  // CACHE REPLACEMENT
+  // Reference tree pseudo-LRU of one cache set, from the array rules: node n
+  // has children 2n and 2n+1, a bit of 0 points at the lower child, a touch
+  // points every node on the path away from the way, and the victim walk
+  // follows the bits unless a side holds no candidate. Installs and cache
+  // hits that send data touch the set, an Evict does not.
+  localparam int unsigned SetWays = ScWays;
+
+  logic [SetWays-1:0] ref_bits;
+  int ref_line_of_way[SetWays];
+
+  function automatic int ref_victim(logic [SetWays-1:0] bits, logic [SetWays-1:0] cand);
+    int node = 1;
+    int low = 0;
+    for (int size = SetWays; size > 1; size = size / 2) begin
+      int half = size / 2;
+      bit lower_any = 1'b0;
+      bit upper_any = 1'b0;
+      bit upper;
+      for (int w = low; w < low + half; w++) lower_any |= cand[w];
+      for (int w = low + half; w < low + size; w++) upper_any |= cand[w];
+      upper = bits[node-1] ? upper_any : !lower_any;
+      if (upper) low += half;
+      node = 2 * node + int'(upper);
+    end
+    return low;
+  endfunction
+
+  task automatic ref_touch(int way);
+    int node = 1;
+    int low = 0;
+    for (int size = SetWays; size > 1; size = size / 2) begin
+      int half = size / 2;
+      bit upper = way >= low + half;
+      ref_bits[node-1] = !upper;
+      if (upper) low += half;
+      node = 2 * node + int'(upper);
+    end
+  endtask
+
+  function automatic int ref_way_of(int l);
+    for (int w = 0; w < SetWays; w++) if (ref_line_of_way[w] == l) return w;
+    return -1;
+  endfunction
+
+  // one read and Evict by cluster 0, checked as a hit or a miss by the model
+  task automatic replace_read(int l);
+    int reads = mem_reads;
+    int way = ref_way_of(l);
+    run(0, l, REQ_READ_SHARED);
+    run(0, l, REQ_EVICT);
+    wait_quiet();
+    if (way >= 0) begin
+      check(mem_reads == reads, $sformatf("line %0d is still cached and hits", l));
+      ref_touch(way);
+    end else begin
+      logic [SetWays-1:0] invalid = '0;
+      for (int w = 0; w < SetWays; w++) invalid[w] = ref_line_of_way[w] < 0;
+      check(mem_reads == reads + 1, $sformatf("line %0d misses and reads memory once", l));
+      way = ref_victim(ref_bits, (invalid != '0) ? invalid : '1);
+      ref_line_of_way[way] = l;
+      ref_touch(way);
+    end
+  endtask
+
+  // Lines 8 to 27 share one cache set. Sixteen fill it, and reads of all
+  // twenty in a fixed random order then mix hits and replacements.
+  task automatic test_replacement();
+    ref_bits = '0;
+    for (int w = 0; w < SetWays; w++) ref_line_of_way[w] = -1;
+    for (int l = 8; l < 8 + SetWays; l++) replace_read(l);
+    for (int n = 0; n < 80; n++) replace_read(8 + $urandom_range(0, 19));
+  endtask
+
+  // VICTIM RELEASE RACE
+  // A request to a filter victim line is sent at every offset around the
+  // victim's release, so one of them meets the release in the cycle of its
+  // allocation. Every such request must complete.
+  int release_races = 0;
+
+  always @(posedge clk) begin
+    if (dut.u_tracker.u_cam.alloc_valid && dut.u_tracker.u_cam.release_valid &&
+        !dut.u_tracker.u_cam.release_to_vb &&
+        dut.u_tracker.u_cam.victim_line[dut.u_tracker.u_cam.release_entry] ==
+        dut.u_tracker.u_cam.alloc_line)
+      release_races++;
+  end
+
+  function automatic int holder_of(int l);
+    for (int c = 0; c < Clusters; c++) if (cstate[c][l] != I) return c;
+    return -1;
+  endfunction
+
+  task automatic test_victim_release_race();
+    int last_snoops[Lines];
+    for (int l = 8; l < 8 + SfWays; l++) run(l % Clusters, l, REQ_READ_SHARED);
+    wait_quiet();
+    for (int offset = -8; offset <= 40; offset++) begin
+      int fresh = -1;
+      int victim = -1;
+      int requester;
+      int n = 0;
+      for (int l = 8; l < 28; l++) if (fresh < 0 && holder_of(l) < 0) fresh = l;
+      for (int l = 8; l < 28; l++) begin
+        last_snoops[l] = 0;
+        for (int c = 0; c < Clusters; c++) last_snoops[l] += line_snoops[c][l];
+      end
+      for (int c = 0; c < Clusters; c++) hold[c] = 1'b1;
+      issue(0, fresh, REQ_READ_SHARED);
+      while (victim < 0 && n < 2000) begin
+        @(posedge clk);
+        n++;
+        for (int l = 8; l < 28; l++) begin
+          int seen = 0;
+          for (int c = 0; c < Clusters; c++) seen += line_snoops[c][l];
+          if (seen != last_snoops[l]) victim = l;
+        end
+      end
+      check(victim >= 0, "a filter victim is back-invalidated");
+      if (victim < 0) begin
+        release_held();
+        break;
+      end
+      requester = (victim % Clusters + 1) % Clusters;
+      if (offset < 0) begin
+        issue(requester, victim, REQ_READ_SHARED);
+        repeat (-offset) @(posedge clk);
+        release_held();
+      end else begin
+        release_held();
+        repeat (offset) @(posedge clk);
+        issue(requester, victim, REQ_READ_SHARED);
+      end
+      wait_idle(requester, victim);
+      wait_idle(0, fresh);
+      wait_quiet();
+    end
+    check(release_races > 0, "a victim line is allocated in the cycle of its release");
+    check_memory();
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (400000) @(posedge clk);
@@ -1204,6 +1345,8 @@ module tb;
     if (name == "all" || name == "sfevict") test_filter_eviction();
     if (name == "retry") test_random(RandomOps, 4);
     if (name == "all" || name == "latency") test_hit_latency();
+    if (name == "replace") test_replacement();
+    if (name == "victim_race") test_victim_release_race();
     if (name == "all" || name == "partial") test_partial_writes();
     if (name == "all" || name == "maintenance") test_maintenance();
     if (name == "all" || name == "models") begin

@@ -12,7 +12,9 @@ HN_SMOKE_RUNS := \
   hn_smoke_all::+test=all \
   hn_smoke_random_2:RandomOps=3000:+test=random \
   hn_smoke_retry:Entries=8,RandomOps=2000:+test=retry \
-  hn_smoke_small_filter:SfSetsP=4,RandomOps=1000:+test=all
+  hn_smoke_small_filter:SfSetsP=4,RandomOps=1000:+test=all \
+  hn_smoke_replace::+test=replace \
+  hn_smoke_victim_race::+test=victim_race
 
 HN_SMOKE_VERILATOR := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line --build-jobs 4
