@@ -12,7 +12,8 @@ TOP_TESTS := $(TOP_TESTS_BASIC) $(TOP_TESTS_SLICE)
 
 # Tests expected to pass now. A test joins this list once it passes and stays.
 TOP_TESTS_PASSING := startup unmapped link domain dvm_sync coherent sharing evict_wb retry \
-  mem_errors snoop_wb_race backinv_race retry_leave latency
+  mem_errors snoop_wb_race backinv_race retry_leave latency throughput random backpressure \
+  reset_mid
 
 .PHONY: test-top test-top-all test-dv-env test-top-coverage
 
@@ -38,7 +39,8 @@ test-top: test-dv-env
 ifneq ($(strip $(TOP_TESTS_PASSING)),)
 	@$(DV_RUN) small verilator $(DV_SEED) $(TOP_TESTS_PASSING)
 	@$(DV_RUN) small sim $(DV_SEED) $(TOP_TESTS_PASSING)
-	@RANDOM_START="$(call SIM_RANDOM_START,7,lse_noc_small)" $(DV_RUN) small sim 7 startup
+	@RANDOM_START="$(call SIM_RANDOM_START,7,lse_noc_small)" $(DV_RUN) small sim 7 startup random_init
+	@$(DV_RUN) large sim $(DV_SEED) random
 endif
 
 # Everything, failing tests included: both simulators, a two-state random
