@@ -25,7 +25,9 @@ test or run that covers it, or says that the part is not built yet.
      - Dirty back-invalidation data goes to a victim buffer entry reserved at
        the decision (the pass replays if none is free). Atomic operands go to
        an operand buffer reserved before DBIDResp.
-     - pipeline model (slot property); slice not built yet
+     - ``make model`` (pipeline model, slot property); slice tests
+       ``one_line_per_slot`` and ``model_backinv_fill`` (``make test-hn``,
+       ``make test-hn-all``)
    * - 2
      - A holds X in UD and has sent WriteBackFull X. A ReadShared for Y in the
        same filter set picks X as victim, the back-invalidation gets SnpResp_I
@@ -35,7 +37,9 @@ test or run that covers it, or says that the part is not built yet.
      - A line held by an active entry or the victim buffer is never a victim.
        The chosen victim is compared with the CAM and the pass replays on a
        hit.
-     - pipeline model (busy victim property); slice not built yet
+     - ``make model`` (pipeline model); slice test ``busy_victim`` for filter
+       victims (``make test-hn``). System cache victims are clean ways only,
+       because dirty cache victims are not built yet
    * - 3
      - C's ReadShared V passes the CAM while V is dirty in the cache. A fill to
        the same set then evicts V to the victim buffer, and C's pass misses and
@@ -44,7 +48,11 @@ test or run that covers it, or says that the part is not built yet.
      - A miss also looks in the victim buffer and is served from it, or sleeps
        until the victim's write is accepted by the memory port, whose
        read-after-write check then orders the two.
-     - pipeline model (stale read property); slice not built yet
+     - ``make model`` (pipeline model, victim buffer lookup); slice test
+       ``victim_after_cam`` (``make test-hn``). The cache side waits for
+       dirty cache victims, which are not built yet
+       (``model_read_after_eviction`` in ``make test-hn-all`` fails on its
+       cover point)
    * - 4
      - B's ReadUnique X hits and CompData_UC leaves while the SnpUnique to
        sharer C is still queued. B writes X then Y, and C reads new Y but old
@@ -54,7 +62,8 @@ test or run that covers it, or says that the part is not built yet.
      - A grant of unique state waits until every invalidating response is
        counted. A Fwd snoop goes out only to a sole holder or after the other
        holders answered.
-     - messages and pipeline models; slice not built yet
+     - ``make model`` (both models); slice tests ``unique_after_invalidate``
+       and ``model_unique_grant`` (``make test-hn``)
    * - 5
      - A 4-byte MSI write to an I/O region becomes WriteUniquePtl to the I/O
        home, which refuses snoopable requests, so the interrupt is lost.
@@ -70,7 +79,7 @@ test or run that covers it, or says that the part is not built yet.
      - The request part of the table (64 entries) is reserved when a request
        leaves, and REQ credits are withheld when none is free. The snoop part
        (32 entries) is separate.
-     - cluster port testbench (request cap)
+     - cluster port test ``request_cap`` (``make test-cp``)
    * - 7
      - A retried requester goes silent before it uses its PCrdGrant. The grant
        keeps a tracker entry reserved for good, and four such grants use up a
@@ -78,7 +87,7 @@ test or run that covers it, or says that the part is not built yet.
      - high
      - The cluster port counts unused grants per home and class, and isolation
        returns each with PCrdReturn.
-     - cluster port testbench (isolation)
+     - cluster port test ``timeout`` (``make test-cp``)
    * - 8
      - X holds L in UD, is isolated, reset and cleared. The filter still names
        X as owner, so Y's read snoops X, gets SnpResp_I and receives stale
@@ -88,7 +97,8 @@ test or run that covers it, or says that the part is not built yet.
      - A link lost in the domain isolates the cluster. Isolation starts a
        filter purge in every slice that poisons lines the cluster held unique
        or dirty, and isolation clears only after every purge is done.
-     - messages model (isolation); filter purge not built yet
+     - ``make model`` (isolate scenario). The slice's filter purge is not
+       built yet, and ``model_isolated_owner`` fails in ``make test-hn-all``
    * - 9
      - A double-bit error in M's filter entry triggers an immediate broadcast
        invalidation with no tracker entry, CAM hold or data slot. A ReadShared
@@ -99,7 +109,7 @@ test or run that covers it, or says that the part is not built yet.
        error makes the way LOST. A vector-word error holds the way until the
        maintenance entry takes the line into the CAM with a data slot and
        runs the broadcast invalidation.
-     - slice not built yet
+     - not built yet (the slice records no filter errors yet)
    * - 10
      - A dirty victim's write gets SLVERR and the home frees it. A later read
        returns the old memory value with OKAY.
@@ -107,7 +117,9 @@ test or run that covers it, or says that the part is not built yet.
      - The specification sets the contract that a failed write makes later
        reads of the line fail until it is rewritten. The memory port records
        the error with its address, and the memory model keeps the contract.
-     - memory port testbench (write error then read)
+     - memory port test, ``random`` phase with write errors and the memory
+       model's contract (``make test-mem``); top test ``mem_errors``
+       (``make test-top``)
    * - 11
      - Two I/O bridges can put 64 narrow writes to one line into a slice, so up
        to 63 entries sleep on the line and the recovery bound reaches 2,520
@@ -122,7 +134,7 @@ test or run that covers it, or says that the part is not built yet.
      - medium
      - Every entry is compared with the timeout every cycle. The recovery
        budget counts 96 RSP and 128 DAT cycles for proxy answers.
-     - cluster port testbench (timeout)
+     - cluster port tests ``timeout`` and ``timeout_bounds`` (``make test-cp``)
    * - 13
      - One-port tag and filter RAMs cap the slice at 0.5 passes per cycle,
        below the 0.8 lines per cycle target, and PLRU storage was not
@@ -130,7 +142,8 @@ test or run that covers it, or says that the part is not built yet.
      - high
      - Tag, filter and data arrays are split into four banks by set with
        fixed read and write stages. PLRU bits sit in 1R1W register files.
-     - pipeline model (banks); slice not built yet
+     - slice test ``throughput``, 0.898 passes per cycle on random sets
+       (``make test-hn``)
    * - 14
      - A write held its memory slot from request to B, about 130 cycles, and a
        write blocked at the head of the memory port's REQ input stalled
@@ -139,7 +152,7 @@ test or run that covers it, or says that the part is not built yet.
      - Write data staging is separate from the 32 AXI writes and freed when W
        is sent. Slices keep per-port read and write limits, so the REQ input
        does not fill in ordinary operation.
-     - memory port testbench (write stream with reads)
+     - memory port phase ``mixed bandwidth`` (``make test-mem``)
    * - 15
      - A DMA master writes a FIXED burst of four beats to a peripheral FIFO.
        Merging beats within a line turns them into one write, and a FIXED read
@@ -155,7 +168,7 @@ test or run that covers it, or says that the part is not built yet.
      - high
      - Each delivered PCrdGrant is an owed item with a timestamp, and the
        cluster is isolated if it neither uses nor returns it in time.
-     - cluster port testbench (grant timeout)
+     - cluster port test ``timeout`` (``make test-cp``)
    * - 17
      - A cluster reset out of the domain leaves a read in flight. After the
        link restarts, the old CompData completes a new read with the same
@@ -164,7 +177,7 @@ test or run that covers it, or says that the part is not built yet.
      - Every link drop, in or out of the domain, applies the isolation proxy.
        The link reopens only when old requests have completed and their
        grants have been returned.
-     - cluster port testbench (reset out of domain)
+     - cluster port test ``partner_reset`` (``make test-cp``)
    * - 18
      - A owns L and forwards CompData to B, then stops before its snoop
        response. The proxy answers SnpResp_I, the home sends B the line again,
@@ -173,4 +186,5 @@ test or run that covers it, or says that the part is not built yet.
      - Forwarded CompData beats are recorded in the snoop entry. If any were
        sent, the proxy sends the missing beats poisoned and answers
        SnpRespFwded with the isolated flag.
-     - messages model (isolation during forwarding); cluster port testbench
+     - ``make model`` (isolate scenario); cluster port tests ``timeout`` and
+       ``timeout_bounds`` (``make test-cp``)
