@@ -55,6 +55,15 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def read_removed():
+    """Rows that left the table, kept so a line is never drawn twice."""
+    path = os.path.join(HERE, "removed.tsv")
+    if not os.path.exists(path):
+        return []
+    with open(path, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
 def read_waivers():
     """Survivors shown equivalent, at most two, each with its reason."""
     path = os.path.join(HERE, "waivers.tsv")
@@ -85,7 +94,7 @@ def first_operator(text, operators):
 
 def draw(args):
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    taken = {(row["file"], row["line"]) for row in rows + read_removed()}
     files = subprocess.run(["git", "ls-files", *args.files], capture_output=True, text=True,
                            check=True).stdout.split()
     candidates = []
@@ -100,7 +109,7 @@ def draw(args):
                               input="\n".join(candidates), capture_output=True, text=True,
                               check=True).stdout.split()
     wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
-    next_id = max([int(row["id"]) for row in rows] or [0]) + 1
+    next_id = max([int(row["id"]) for row in rows + read_removed()] or [0]) + 1
     for item in shuffled:
         if not any(wanted.values()):
             break

@@ -420,6 +420,23 @@ module xp_env #(
         if (event_seen.valid) begin
           if (event_seen.syndrome[13:12] != 2'(c) || event_seen.syndrome[10:8] != 3'(p))
             check(0, $sformatf("event %0d: syndrome %h", i, event_seen.syndrome));
+          // cause against class: data parity alone is deferred, the rest uncontainable
+          case (event_seen.syndrome[15:14])
+            2'd2:
+            if (event_seen.err_class != ERR_DEFERRED)
+              check(0, $sformatf(
+                    "event %0d: data parity cause with class %0d", i, event_seen.err_class));
+            2'd1, 2'd3:
+            if (event_seen.err_class != ERR_UNCONTAINABLE)
+              check(0, $sformatf(
+                    "event %0d: cause %0d with class %0d",
+                    i,
+                    event_seen.syndrome[15:14],
+                    event_seen.err_class
+                    ));
+            default:
+            check(0, $sformatf("event %0d: no cause in syndrome %h", i, event_seen.syndrome));
+          endcase
           if (event_seen.err_class == ERR_UNCONTAINABLE) seen_uncontainable[c][p]++;
           else if (event_seen.err_class == ERR_DEFERRED) seen_deferred[c][p]++;
           else check(0, $sformatf("event %0d: class %0d", i, event_seen.err_class));
