@@ -27,13 +27,13 @@ synth-$(1):
 	SYN_UNIT=$(1) SYN_TOP=$($(1)_TOP) SYN_OUT=$(SYN_DIR)/$(1) \
 	SYN_FILES="$($(1)_FILES)" SYN_PARAMS="$($(1)_PARAMS)" \
 	SYN_MACROS="$(SYN_MACROS)" SYN_SDC=$(SYN_SDC) SYN_RESET=$(SYN_RESET) \
-	SYN_LIBS="$(ASAP7_WC_LIBS)" SYN_LEFS="$(ASAP7_LEFS)" \
-	SYN_WIRE_RC=$(ASAP7_WIRE_RC) SYN_DONT_USE="$(ASAP7_DONT_USE)" \
+	SYN_LIBS="$$(ASAP7_WC_LIBS)" SYN_LEFS="$$(ASAP7_LEFS)" \
+	SYN_WIRE_RC=$$(ASAP7_WIRE_RC) SYN_DONT_USE="$$(ASAP7_DONT_USE)" \
 	SYN_THREADS=$(SYN_THREADS) SYN_EFFORT=$(SYN_EFFORT) SYN_STAGES=$(SYN_STAGES_$(1)) \
 	/usr/bin/time -f "%e s %M KB" -o $(SYN_DIR)/$(1)/time.txt \
 	  $(GATESYN) tools/synth.tcl > $(SYN_DIR)/$(1)/synth.log 2>&1 || status=$$$$?; \
 	if [ $$$$status -eq 0 ]; then \
-	  STA_WC_LIBS="$(ASAP7_WC_LIBS)" STA_BC_LIBS="$(ASAP7_BC_LIBS)" \
+	  STA_WC_LIBS="$$(ASAP7_WC_LIBS)" STA_BC_LIBS="$$(ASAP7_BC_LIBS)" \
 	  STA_NETLISTS=$(SYN_DIR)/$(1)/$($(1)_TOP).v STA_TOP=$($(1)_TOP) \
 	  STA_SDC=$(SYN_SDC) STA_OUT=$(SYN_DIR)/$(1) \
 	  $(LAYPNR) -exit tools/netlist_sta.tcl > $(SYN_DIR)/$(1)/sta.log 2>&1 || status=$$$$?; \
