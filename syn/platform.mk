@@ -1,24 +1,24 @@
 # ASAP7 SLOW CORNER
 # Cells are read from the installed OpenROAD-flow-scripts platform, never copied.
-FLOW_HOME ?= /opt/orfs/flow
-ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
-ASAP7_LIB_DIR := $(ASAP7_DIR)/lib/NLDM
+FLOW_HOME ?= $(error set FLOW_HOME to the OpenROAD-flow-scripts flow folder)
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
 
 # The sequential library goes first because the first library sets the time unit.
-ASAP7_WC_LIBS := \
+ASAP7_WC_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 
-ASAP7_BC_LIBS := $(subst _SS_,_FF_,$(ASAP7_WC_LIBS))
+ASAP7_BC_LIBS = $(subst _SS_,_FF_,$(ASAP7_WC_LIBS))
 
-ASAP7_LEFS := \
+ASAP7_LEFS = \
   $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
   $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 
-ASAP7_WIRE_RC := $(ASAP7_DIR)/setRC.tcl
+ASAP7_WIRE_RC = $(ASAP7_DIR)/setRC.tcl
 
 # Same cell bars as the platform's layout flow, so synthesis picks nothing it would remove.
-ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
