@@ -125,7 +125,7 @@ UNIT_TESTS :=
 MATRIX_TESTS :=
 include $(wildcard dv/*/tests.mk dv/*/*/tests.mk)
 include dv/mutants/targets.mk
-include formal/formal.mk formal/sva/tests.mk
+include formal/formal.mk formal/sva/tests.mk $(wildcard formal/*/targets.mk)
 
 test: $(UNIT_TESTS)
 
