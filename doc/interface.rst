@@ -326,7 +326,7 @@ State encoding of ``resp`` and ``fwd_state``:
      - SC
    * - 2
      - UC
-     - UC
+     - UC or UD
    * - 3
      - (unused)
      - SD
@@ -342,6 +342,13 @@ State encoding of ``resp`` and ``fwd_state``:
    * - 7
      - SD, passes dirty
      - SD, passes dirty
+
+In a snoop response, code 2 means that the snooped cache keeps the line
+unique, clean or dirty, and passes no data. A cache in UD may answer SnpOnce
+or SnpOnceFwd with code 2 (SnpResp, or SnpRespFwded with ``fwd_state`` I) and
+stay in UD. The home then keeps that cluster as the line's unique owner and
+writes nothing to memory, and the dirty data comes back later by a CopyBack
+or by the answer to a later snoop.
 
 Opcodes
 ~~~~~~~

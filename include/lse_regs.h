@@ -114,6 +114,64 @@
 #define LSE_XP_SENT_SNP 0x118u
 #define LSE_XP_SENT_DAT 0x11Cu
 
+/* HOME SLICE PAGE */
+#define LSE_HN_INJ_TAGS 0x140u
+#define LSE_HN_INJ_DATA 0x160u
+#define LSE_HN_INJ_FILTER 0x180u
+#define LSE_HN_INJ_CTRL(block) ((block) + 0x00u)
+#define LSE_HN_INJ_CTRL_SINGLE_EN (1u << 0)
+#define LSE_HN_INJ_CTRL_DOUBLE_EN (1u << 1)
+#define LSE_HN_INJ_CTRL_SINGLE_EXP_MASK 0x00001F00u
+#define LSE_HN_INJ_CTRL_SINGLE_EXP_SHIFT 8
+#define LSE_HN_INJ_CTRL_DOUBLE_EXP_MASK 0x001F0000u
+#define LSE_HN_INJ_CTRL_DOUBLE_EXP_SHIFT 16
+#define LSE_HN_INJ_WORD_SEL(block) ((block) + 0x18u)
+#define LSE_HN_INJ_WORD_SEL_MASK 0x00000003u
+#define LSE_HN_INJ_WORD_SEL_ANY 0u
+#define LSE_HN_INJ_WORD_SEL_TAG 1u
+#define LSE_HN_INJ_WORD_SEL_VECTOR 2u
+#define LSE_HN_INJ_SEED_LO(block) ((block) + 0x04u)
+#define LSE_HN_INJ_SEED_HI(block) ((block) + 0x08u)
+#define LSE_HN_INJ_SINGLE_COUNT(block) ((block) + 0x0Cu)
+#define LSE_HN_INJ_DOUBLE_COUNT(block) ((block) + 0x10u)
+#define LSE_HN_INJ_LAST(block) ((block) + 0x14u)
+#define LSE_HN_INJ_LAST_WORD_MASK 0x0000001Fu
+#define LSE_HN_INJ_LAST_DOUBLE (1u << 8)
+#define LSE_HN_INJ_LAST_VALID (1u << 31)
+#define LSE_HN_CLASS_MIN 0x200u
+#define LSE_HN_PORT_LIMIT(port) (0x204u + 4u * (unsigned)(port))
+#define LSE_HN_STATUS 0x240u
+#define LSE_HN_CLASS_USED 0x244u
+#define LSE_HN_CLASS_GRANTED 0x248u
+#define LSE_HN_PROTOCOL_ERRORS 0x24Cu
+#define LSE_HN_PORT_OUT(port) (0x250u + 4u * (unsigned)(port))
+#define LSE_HN_SCRUB_INTERVAL 0x270u
+#define LSE_HN_LOST_RELEASE 0x274u
+#define LSE_HN_PART_MAP_CLUSTER 0x300u
+#define LSE_HN_PART_MAP_OTHER 0x304u
+#define LSE_HN_PART_MASK(part) (0x310u + 4u * (unsigned)(part))
+
+/* HOME SLICE ERROR SOURCES AND SYNDROMES */
+#define LSE_HN_SRC_HDR_PARITY 0u
+#define LSE_HN_SRC_DATA_PARITY 1u
+#define LSE_HN_SRC_PROTOCOL 2u
+#define LSE_HN_SRC_TAGS 3u
+#define LSE_HN_SRC_FILTER 4u
+#define LSE_HN_SRC_DATA 5u
+#define LSE_HN_SYN_HDR_REQ 1u
+#define LSE_HN_SYN_HDR_RSP 2u
+#define LSE_HN_SYN_HDR_DAT 3u
+#define LSE_HN_SYN_PROTO_RSP 1u
+#define LSE_HN_SYN_PROTO_DAT 2u
+#define LSE_HN_SYN_PROTO_SNP 3u
+#define LSE_HN_SYN_PROTO_NO_GRANT 4u
+#define LSE_HN_SYN_PROTO_CANCEL 5u
+#define LSE_HN_SYN_ECC_MASK 0x000000FFu
+#define LSE_HN_SYN_WAY_MASK 0x00000F00u
+#define LSE_HN_SYN_WAY_SHIFT 8
+#define LSE_HN_SYN_VECTOR (1u << 12)
+#define LSE_HN_SYN_DOUBLE (1u << 13)
+
 /* I/O BRIDGE PAGE (the address map at 0x100 to 0x2FF is laid out as in the cluster port page) */
 #define LSE_IB_LIMITS 0x300u
 #define LSE_IB_OCCUPANCY 0x304u

@@ -11,8 +11,8 @@ generator, whether to add a double-bit error (probability 1 in 2^M) or else a
 single-bit error (probability 1 in 2^N) to one code word of what was read.
 A read carries at most one injected error. The injector counts the errors it
 made, and each one is seen by the correction logic exactly once, so it is
-reported like a real error of its kind (corrected, or uncorrected and handled
-as in the error table of the architecture).
+reported like a real error of its kind (home slice, Array errors and Error
+record).
 
 Each injector has a block of 0x20 bytes in the slice page, with the five
 registers below. The offsets are relative to the block base, which the slice
@@ -53,6 +53,18 @@ pass it only the accesses that fall in the block.
      - RO, write clears
      - 0
      - double-bit errors injected
+   * - 0x14
+     - ``INJ_LAST``
+     - RO, write clears
+     - 0
+     - the last injected error
+   * - 0x18
+     - ``INJ_WORD_SEL``
+     - RW
+     - 0
+     - filter injector only, [1:0] ``WORD_SEL``: 0 or 3 any code word, 1 tag
+       words only, 2 vector words only. In the other two injectors the
+       register reads as zero and ignores writes.
 
 .. list-table:: ``INJ_CTRL``
    :header-rows: 1
@@ -82,6 +94,24 @@ pass it only the accesses that fall in the block.
      - 
      - reserved, read as zero
 
+.. list-table:: ``INJ_LAST``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - description
+   * - 4:0
+     - ``WORD``
+     - code word of the last injected error: the way for the tag injector,
+       the granule for the data injector, and for the filter injector the
+       way (0 to 15) of a tag word or 16 plus the way of a vector word
+   * - 8
+     - ``DOUBLE``
+     - the last injected error was a double-bit error
+   * - 31
+     - ``VALID``
+     - an error has been injected since reset or since the last write
+
 An exponent of 0 makes an error on every read. When both enables are set and
 both draws hit, the double-bit error is made.
 
@@ -100,6 +130,9 @@ words of a filter row, and the eight 64-bit granules (with their poison bit)
 of a data line. A read of a way that the access does not use can still carry
 the injected error, and it is then reported like any other error in that
 row.
+
+With ``WORD_SEL`` 1 or 2 the filter injector picks only among the 16 words of
+that kind, so a test can aim at either word of a way.
 
 Every lookup of a pass reads one tag row and one filter row, and every hit,
 line copy and scrub reads one data line, so each injected error reaches the

@@ -145,6 +145,51 @@ hold the operand, the whole compare and swap block for AtomicCompare.
 - An atomic never clears poison, even when it writes a whole granule.
 - ``resp_err`` stays OK. The poison bits carry the error.
 
+Cancelled operand
+~~~~~~~~~~~~~~~~~
+
+A requester may send WriteDataCancel in place of the NonCopyBackWrData of an
+atomic's operand. It sends two beats, as for the operand, and a WriteDataCancel
+on either beat cancels the operand. The home then handles the atomic as
+follows.
+
+- The atomic is not performed. The line keeps its data and poison, and the
+  data and poison of the cancelled beats are ignored.
+- The snoops of the atomic are not undone. Every cluster copy has been
+  invalidated, dirty data returned by a holder is kept by the home, and after
+  the atomic no cluster holds the line.
+- AtomicLoad, AtomicSwap and AtomicCompare complete with CompData ``resp`` I
+  and ``resp_err`` NDERR, two beats of zero data with every poison bit set.
+- AtomicStore has already received its CompDBIDResp, with ``resp_err`` OK,
+  before it sent the operand, so nothing more is sent to it. The error record
+  is the only report.
+- One error is recorded per cancelled atomic: source 2, class uncorrected
+  contained, ``ADDR_VALID`` set with the atomic's ``addr``, and
+  ``ERR_SYNDROME`` [15:0] equal to 5 (home slice, Error record).
+  ``PROTOCOL_ERRORS`` counts it.
+- The operand entry and the tracker entry are freed as after a performed
+  atomic, and the next request to the line is served as usual.
+
+Atomics on a LOST or rebuilding line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An atomic that misses every other way of a filter set holding a LOST way, or
+that meets the rebuild-pending way of its own line, cannot tell which
+clusters hold its line. It then sends SnpCleanInvalid for the line to every
+cluster, its requester included, in place of SnpUnique to the holders.
+
+- DBIDResp (AtomicLoad, AtomicSwap, AtomicCompare) leaves on the first pass,
+  as for any atomic, and the operand may arrive while the snoops run.
+- The ALU runs only once every cluster has answered. Dirty data returned by a
+  cluster is the old value, and the LOST or pending way that stood for the
+  line is freed. Without dirty data the old value is the system cache copy,
+  or else memory's.
+- The CompDBIDResp of AtomicStore leaves only once every cluster has
+  answered.
+- After the atomic no cluster holds the line, and the filter has no way for
+  it. A LOST way that found no dirty copy stays LOST, and a pending way that
+  found none is rebuilt by the maintenance entry as usual.
+
 Exclusive monitor
 ~~~~~~~~~~~~~~~~~
 

@@ -67,10 +67,14 @@ to the owner at once.
 
 An owner answers SnpSharedFwd by keeping SC (from UC) or SD (from UD or SD) and
 forwarding CompData_SC. It answers SnpUniqueFwd by going to I and forwarding
-CompData_UC, or CompData_UD_PD when it held the line dirty. A holder that has
-a WriteBackFull or WriteEvictFull outstanding answers any snoop by going to I,
-returns dirty data to the home (SnpRespData_I_PD) and never forwards. The home
-then sends the CompData itself.
+CompData_UC, or CompData_UD_PD when it held the line dirty. It answers
+SnpOnceFwd by forwarding CompData_I and keeping its state, so an owner in UD
+answers with code 2 (state encoding of ``resp``) and stays the line's dirty
+owner, or passes the dirty line with SnpRespDataFwded and keeps UC or SC.
+
+A holder that has a WriteBackFull or WriteEvictFull outstanding answers any
+snoop by going to I, returns dirty data to the home (SnpRespData_I_PD) and
+never forwards. The home then sends the CompData itself.
 
 Requests that meet on one line
 ------------------------------

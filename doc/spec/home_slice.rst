@@ -77,10 +77,56 @@ Completions
   forwarded. Every holder, the owner included, gets SnpUnique, and the slice
   sends CompData UC itself. Dirty data returned by the owner is written to
   memory before any later request to the line is served.
+- Poison is carried by the ``poison`` bits alone. CompData from the slice
+  has ``resp_err`` OK whatever its poison, a system cache hit on a line with
+  poisoned granules included (a double-bit data error, poison written by a
+  requester or taken from memory). The exceptions are EXOK (exclusive
+  monitor), NDERR (requests that are not served, and a cancelled atomic
+  operand) and DERR: a CompData beat made from a memory read beat that came
+  back with ``resp_err`` other than OK carries DERR, with every granule of
+  the beat poisoned. The other beat of that line carries its own code.
 - An owner may answer SnpSharedFwd, SnpCleanFwd, SnpNotSharedDirtyFwd or
   SnpOnceFwd from UD or SD by forwarding CompData SC, keeping SC and passing
   the dirty line to the slice with SnpRespDataFwded SC_PD. The slice writes
   that line to memory.
+
+Set index
+~~~~~~~~~
+
+Sets are taken from the low bits of the line address. The slice does not
+remove the bits that the requester's address map used to choose the slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - large build
+     - small build
+   * - system cache set (tags and data)
+     - PA[15:6], 1,024 sets
+     - PA[14:6], 512 sets
+   * - system cache tag
+     - PA[47:16]
+     - PA[47:15]
+   * - snoop filter set
+     - PA[16:6], 2,048 sets
+     - PA[16:6], 2,048 sets
+   * - snoop filter tag
+     - PA[47:17]
+     - PA[47:17]
+
+Lines whose addresses agree in PA[16:6] therefore share a filter set and a
+cache set in both builds.
+
+Header parity
+~~~~~~~~~~~~~
+
+A flit that reaches the slice with bad header parity is used as received, and
+an uncontainable error is recorded (source 0 in the error table below). A
+request with bad header parity is therefore served by the fields it carries,
+and a request whose only fault is the parity bit completes as usual. The slice
+neither drops nor answers such a request with an error, because a corrupted
+field could name another requester or transaction.
 
 Isolation
 ~~~~~~~~~
@@ -191,12 +237,15 @@ error is reported uncontainable, also when the way was invalid or clean.
 
 A LOST way has lost its line and holders. It never hits and is never chosen
 as a victim. A read, CleanUnique, MakeUnique, WriteUnique, CleanShared,
-CleanInvalid or MakeInvalid that misses every other way of a set with a LOST
-way first sends SnpCleanInvalid for its line to every other cluster, and is
-then served as a request to a line no cluster holds. A ReadUnique,
-CleanUnique, MakeUnique, CleanShared, CleanInvalid or MakeInvalid from a
-cluster sends the snoop to its requester as well, because the requester may
-hold the line, and in SD its copy is the only dirty one. Its data is used like
+CleanInvalid, MakeInvalid or atomic that misses every other way of a set with
+a LOST way first sends SnpCleanInvalid for its line to every other cluster,
+and is then served as a request to a line no cluster holds. A ReadUnique,
+CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid or atomic
+from a cluster sends the snoop to its requester as well, because the
+requester may hold the line, and in SD its copy is the only dirty one. An
+atomic sends this broadcast in place of its SnpUnique to the holders, and
+its ALU runs only once every answer is in (Atomics, exclusives, stash and way
+partitions, Atomics on a LOST or rebuilding line). Its data is used like
 that of any other cluster and its copy is gone when the slice answers, so a
 CleanUnique that took the broadcast always gets CompData UC. When a cluster returns dirty data to
 that snoop, the line was a lost one: the first LOST way becomes its entry
@@ -255,36 +304,88 @@ record. While a rebuild is waiting or running, a purge does not end, so
 isolation cannot be cleared before the rebuild has asked the isolated
 cluster's port.
 
+Error record
+~~~~~~~~~~~~
+
 The slice reports through the record sources below, one event per source and
-pass. Each lookup reads one tag row and one filter row and reports at most
+cycle. Each lookup reads one tag row and one filter row and reports at most
 one error from each, the more severe when a row has several. A data read
 reports at most one error. Every corrected event adds one to
-``ERR_CE_COUNT``.
+``ERR_CE_COUNT``. The source is ``ERR_SYNDROME`` [23:16], and the table gives
+[15:0].
 
 .. list-table::
    :header-rows: 1
 
    * - source
-     - events
-     - address
+     - event
+     - class
+     - address (``ADDR_VALID``)
+     - ``ERR_SYNDROME`` [15:0]
    * - 0
      - header parity at REQ, RSP or DAT ingress
-     - the request's address for a REQ header
+     - uncontainable
+     - the request's address as received for REQ (set), otherwise clear
+     - channel: 1 REQ, 2 RSP, 3 DAT (the first of these when several fail in
+       one cycle)
    * - 1
      - data parity at DAT ingress
-     - none
+     - deferred
+     - clear
+     - [3:0] granules of the beat poisoned by the check, [8] the beat's
+       ``data_id``
    * - 2
-     - protocol errors
-     - none
+     - protocol error: RSP or DAT opcode that the slice does not take, a SNP
+       flit, a request without ``allow_retry`` that found no grant
+     - uncontainable
+     - clear
+     - cause: 1 RSP, 2 DAT, 3 SNP, 4 request without a grant (the first of
+       these when several occur in one cycle)
+   * - 2
+     - cancelled atomic operand (Atomics, exclusives, stash and way
+       partitions, Cancelled operand)
+     - uncorrected, contained
+     - the atomic's ``addr`` (set)
+     - cause 5
    * - 3
-     - cache tag errors
-     - the line of the failing way for a single-bit error, otherwise none
+     - single-bit error in a cache tag word
+     - corrected
+     - the line of the failing way (set)
+     - as below
+   * - 3
+     - double-bit error in a cache tag word, line known clean
+     - uncorrected, contained
+     - clear
+     - as below
+   * - 3
+     - double-bit error in a cache tag word, any other
+     - uncontainable
+     - clear
+     - as below
    * - 4
-     - filter errors
-     - none (``ADDR_VALID`` clear, the address holds the lookup's line)
+     - single-bit error in a filter tag or vector word
+     - corrected
+     - clear, the address holds the lookup's line
+     - as below
+   * - 4
+     - double-bit error in a filter tag or vector word
+     - uncorrected, contained
+     - clear, the address holds the lookup's line
+     - as below
    * - 5
-     - cache data errors
-     - the line read
+     - single-bit error in a cache data granule
+     - corrected
+     - the line read (set)
+     - as below
+   * - 5
+     - double-bit error in a cache data granule
+     - deferred
+     - the line read (set)
+     - as below
+
+A protocol error and a cancelled operand in the same cycle make one event of
+class uncontainable with the protocol error's cause. A cycle with either
+adds one to ``PROTOCOL_ERRORS``.
 
 ``ERR_SYNDROME`` [15:0] of sources 3 to 5 holds:
 

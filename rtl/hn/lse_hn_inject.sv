@@ -34,6 +34,13 @@ module lse_hn_inject #(
   localparam logic [2:0] RegSeedHi = 3'd2;
   localparam logic [2:0] RegSingleCount = 3'd3;
   localparam logic [2:0] RegDoubleCount = 3'd4;
+  localparam logic [2:0] RegLast = 3'd5;
+  localparam logic [2:0] RegWordSel = 3'd6;
+
+  // word kinds of WORD_SEL, kept only where the row has two kinds
+  localparam bit TwoKinds = WordsB > 0;
+  localparam logic [1:0] SelFirst = 2'd1;
+  localparam logic [1:0] SelSecond = 2'd2;
 
   logic                     single_en_q;
   logic                     double_en_q;
@@ -44,6 +51,10 @@ module lse_hn_inject #(
   logic              [63:0] lfsr_next;
   logic              [31:0] single_count_q;
   logic              [31:0] double_count_q;
+  logic              [ 1:0] word_sel_q;
+  logic                     last_valid_q;
+  logic                     last_double_q;
+  logic              [ 4:0] last_word_q;
   logic                     seed_write;
   logic              [63:0] seed_new;
 
@@ -71,6 +82,8 @@ module lse_hn_inject #(
       RegSeedHi: read_value = seed_q[63:32];
       RegSingleCount: read_value = single_count_q;
       RegDoubleCount: read_value = double_count_q;
+      RegLast: read_value = {last_valid_q, 22'b0, last_double_q, 3'b0, last_word_q};
+      RegWordSel: read_value = {30'b0, word_sel_q};
       default: read_value = '0;
     endcase
   end
@@ -101,6 +114,14 @@ module lse_hn_inject #(
       end
       if (cfg_req.strb[1]) single_exp_q <= cfg_req.wdata[12:8];
       if (cfg_req.strb[2]) double_exp_q <= cfg_req.wdata[20:16];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_sel_q <= '0;
+    end else if (cfg_write && (cfg_reg == RegWordSel) && cfg_req.strb[0] && TwoKinds) begin
+      word_sel_q <= cfg_req.wdata[1:0];
     end
   end
 
@@ -167,12 +188,35 @@ module lse_hn_inject #(
 
   assign word_pick = lfsr_next[WordIndexWidth-1:0];
 
+  // A word of one kind is picked from as many low bits of the draw as that
+  // kind needs, so a single fold brings it into range.
+  localparam int unsigned PickWidthA = (WordsA > 1) ? $clog2(WordsA) : 1;
+  localparam int unsigned PickWidthB = (WordsB > 1) ? $clog2(WordsB) : 1;
+
+  logic [WordIndexWidth-1:0] word_any;
+  logic [WordIndexWidth-1:0] word_first;
+  logic [WordIndexWidth-1:0] word_second;
+
+  localparam logic [WordIndexWidth:0] CountAll = (WordIndexWidth + 1)'(Words);
+  localparam logic [WordIndexWidth:0] CountA = (WordIndexWidth + 1)'(WordsA);
+  localparam logic [WordIndexWidth:0] CountB = (WordIndexWidth + 1)'(WordsB);
+
+  function automatic logic [WordIndexWidth-1:0] fold_words(logic [WordIndexWidth-1:0] value,
+                                                           logic [WordIndexWidth:0] count);
+    logic [WordIndexWidth:0] wide;
+    wide = {1'b0, value};
+    if (wide >= count) wide = wide - count;
+    return wide[WordIndexWidth-1:0];
+  endfunction
+
   always_comb begin
-    if ({1'b0, word_pick} >= (WordIndexWidth + 1)'(Words)) begin
-      word_index = word_pick - WordIndexWidth'(Words);
-    end else begin
-      word_index = word_pick;
-    end
+    word_any = fold_words(word_pick, CountAll);
+    word_first = fold_words(WordIndexWidth'(lfsr_next[PickWidthA-1:0]), CountA);
+    word_second = CountA[WordIndexWidth-1:0] +
+        (TwoKinds ? fold_words(WordIndexWidth'(lfsr_next[PickWidthB-1:0]), CountB) : '0);
+    if (TwoKinds && word_sel_q == SelFirst) word_index = word_first;
+    else if (TwoKinds && word_sel_q == SelSecond) word_index = word_second;
+    else word_index = word_any;
   end
 
   assign word_is_b = ({1'b0, word_index} >= (WordIndexWidth + 1)'(WordsA));
@@ -238,6 +282,23 @@ module lse_hn_inject #(
       inj_word_q   <= word_index;
       inj_pos1_q   <= pos1;
       inj_pos2_q   <= pos2;
+    end
+  end
+
+  // LAST INJECTED ERROR
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q  <= 1'b0;
+      last_double_q <= 1'b0;
+      last_word_q   <= '0;
+    end else if (cfg_write && (cfg_reg == RegLast)) begin
+      last_valid_q  <= 1'b0;
+      last_double_q <= 1'b0;
+      last_word_q   <= '0;
+    end else if (inject_single || inject_double) begin
+      last_valid_q  <= 1'b1;
+      last_double_q <= inject_double;
+      last_word_q   <= 5'(word_index);
     end
   end
 

@@ -969,16 +969,29 @@ module lse_hn_slice
   assign protocol_error = rsp_unknown || dat_unknown || snp_in_bad ||
       (req_q_valid && req_pop && req_bad_credit);
 
+  // syndrome codes: header parity channel, protocol error cause
+  localparam logic [15:0] HdrReq = 16'd1;
+  localparam logic [15:0] HdrRsp = 16'd2;
+  localparam logic [15:0] HdrDat = 16'd3;
+  localparam logic [15:0] CauseRsp = 16'd1;
+  localparam logic [15:0] CauseDat = 16'd2;
+  localparam logic [15:0] CauseSnp = 16'd3;
+  localparam logic [15:0] CauseNoGrant = 16'd4;
+
   always_comb begin
     errors               = '0;
     errors[0].valid      = req_hdr_bad || rsp_hdr_bad || dat_hdr_bad;
     errors[0].err_class  = ERR_UNCONTAINABLE;
     errors[0].addr       = req_q_flit.addr;
     errors[0].addr_valid = req_hdr_bad;
+    errors[0].syndrome   = req_hdr_bad ? HdrReq : rsp_hdr_bad ? HdrRsp : HdrDat;
     errors[1].valid      = dat_pop && dat_byte_bad != '0;
     errors[1].err_class  = ERR_DEFERRED;
+    errors[1].syndrome   = {7'b0, dat_head.flit.data_id, 4'b0, dat_par_poison};
     errors[2].valid      = protocol_error;
     errors[2].err_class  = ERR_UNCONTAINABLE;
+    errors[2].syndrome   = rsp_unknown ? CauseRsp : dat_unknown ? CauseDat :
+        snp_in_bad ? CauseSnp : CauseNoGrant;
     errors[5:3]          = arr_err;
   end
 
