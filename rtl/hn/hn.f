@@ -30,6 +30,8 @@ rtl/hn/lse_hn_pipe_wb.sv
 rtl/hn/lse_hn_pipe_excl.sv
 rtl/hn/lse_hn_atom.sv
 rtl/hn/lse_hn_pipe_data.sv
+rtl/hn/lse_hn_pipe_victim.sv
+rtl/hn/lse_hn_pipe_decide.sv
 rtl/hn/lse_hn_pipe.sv
 rtl/hn/lse_hn_snoop.sv
 rtl/hn/lse_hn_data.sv

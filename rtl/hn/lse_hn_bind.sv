@@ -30,7 +30,7 @@ bind lse_hn_slice lse_hn_chk #(
     .vic_install   (u_pipe.sc_vic_req_d && u_pipe.sc_data_wr_d),
     .vic_dirty_ok  (u_pipe.sc_evict_d),
     .vic_dirty     (u_pipe.sc_valid & u_pipe.sc_dirty),
-    .vic_way_now   (u_pipe.u_sc_plru.vic_way_now),
+    .vic_way_now   (u_pipe.u_victim.u_sc_plru.vic_way_now),
     .vic_read      (u_pipe.u_data_side.evict_read),
     .vic_read_way  (u_pipe.data_rd_way),
     .hn_xp_rsp     (hn_xp_rsp),

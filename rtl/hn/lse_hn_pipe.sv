@@ -63,19 +63,19 @@ module lse_hn_pipe
     output logic  [1:0][GranulesPerBeat-1:0] copy_poison,
 
     // atomics: the ALU pass at L+3, queue room at L+4 and the result at L+8
-    output logic                 atom_l3_valid,
-    output entry_t               atom_l3_entry,
-    output pass_kind_e           atom_l3_kind,
-    output logic                 atom_room,
-    input  logic                 atom_avail,
-    input  logic                 atom_valid,
-    input  entry_t               atom_entry,
-    input  logic                 atom_send,
-    input  entry_req_t           atom_req,
-    input  logic         [511:0] atom_line,
-    input  logic         [  7:0] atom_line_poison,
-    input  logic         [511:0] atom_old_line,
-    input  logic         [  7:0] atom_old_poison,
+    output logic               atom_l3_valid,
+    output entry_t             atom_l3_entry,
+    output pass_kind_e         atom_l3_kind,
+    output logic               atom_room,
+    input  logic               atom_avail,
+    input  logic               atom_valid,
+    input  entry_t             atom_entry,
+    input  logic               atom_send,
+    input  entry_req_t         atom_req,
+    input  logic       [511:0] atom_line,
+    input  logic       [  7:0] atom_line_poison,
+    input  logic       [511:0] atom_old_line,
+    input  logic       [  7:0] atom_old_poison,
 
     // hit data towards DAT egress
     output logic      hit_valid,
@@ -352,184 +352,167 @@ module lse_hn_pipe
       .cfg_rsp        (data_cfg_rsp)
   );
 
-  // WAY PARTITIONS AND EXCLUSIVE MONITOR
-  wayvec_t sc_allowed_early;
-  wayvec_t sc_allowed;
-  logic    excl_pass;
+  // VICTIM CHOICE, WAY PARTITIONS AND EXCLUSIVE MONITOR
+  wayvec_t              sc_allowed;
+  logic                 excl_pass;
+  logic                 sc_vic_req_d;
+  wayvec_t              sc_vic_excluded_d;
+  wayvec_t              sc_vic_preferred_d;
+  logic                 sc_evict_d;
+  way_t                 sc_vic_early;
+  logic                 sf_vic_req;
+  logic    [SfWays-1:0] sf_vic_preferred;
+  logic                 sf_vic_found;
+  way_t                 sf_vic_way;
 
-  lse_hn_pipe_excl #(
+  lse_hn_pipe_victim #(
       .Entries (Entries),
-      .Clusters(Clusters)
-  ) u_excl (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .l2              (stage_q[2]),
-      .l3              (stage_q[3]),
-      .act             (act),
-      .entry_req       (entry_req),
-      .isolate         (isolate),
-      .part_cfg_req    (part_cfg_req),
-      .part_cfg_rsp    (part_cfg_rsp),
-      .sc_allowed_early(sc_allowed_early),
-      .sc_allowed      (sc_allowed),
-      .excl_pass       (excl_pass)
-  );
-
-  logic    sc_vic_req_d;
-  wayvec_t sc_vic_excluded_d;
-  wayvec_t sc_vic_preferred_d;
-  logic    sc_evict_d;
-  way_t    sc_vic_early;
-
-  lse_hn_plru #(
-      .Sets(ScSets)
-  ) u_sc_plru (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .sweep_done   (sc_plru_done),
-      .rd_valid     (issue_valid),
-      .rd_set       (issue_q.req.line[ScSetWidth-1:0]),
-      .vic_req      (sc_vic_req_d),
-      .vic_allowed  (sc_allowed),
-      .vic_excluded (sc_vic_excluded_d),
-      .vic_preferred(sc_vic_preferred_d),
-      .vic_valid    (),
-      .vic_found    (),
-      .vic_way      (sc_vic_way),
-      .vic_way_now  (),
-      .pre_excluded (sc_early_double | ~sc_allowed_early),
-      .pre_preferred(~sc_early_valid & ~sc_early_double),
-      .pre_way_q    (sc_vic_early),
-      .upd_valid    (sc_touch_q),
-      .upd_set      (sc_wb_set_q),
-      .upd_way      (sc_wb_way)
-  );
-
-  logic              sf_vic_req;
-  logic [SfWays-1:0] sf_vic_preferred;
-  logic [SfWays-1:0] sf_vic_excluded;
-  logic              sf_vic_found;
-  way_t              sf_vic_way;
-
-  always_comb begin
-    sf_vic_excluded = stage_q[4].sf_excl | sf_res_tag_double | sf_res_vec_double;
-    for (int k = 0; k < SfWays; k++) begin
-      if (sf_res_tag_word[k][1] || sf_res_tag_word[k][2]) sf_vic_excluded[k] = 1'b1;
-    end
-  end
-
-  lse_hn_plru #(
-      .Sets(SfSets)
-  ) u_sf_plru (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .sweep_done   (sf_plru_done),
-      .rd_valid     (issue_valid),
-      .rd_set       (issue_q.req.line[SfSetWidth-1:0]),
-      .vic_req      (sf_vic_req),
-      .vic_allowed  ('1),
-      .vic_excluded (sf_vic_excluded),
-      .vic_preferred(sf_vic_preferred),
-      .vic_valid    (),
-      .vic_found    (sf_vic_found),
-      .vic_way      (sf_vic_way),
-      .vic_way_now  (),
-      .pre_excluded ('0),
-      .pre_preferred('0),
-      .pre_way_q    (),
-      .upd_valid    (sf_touch_q),
-      .upd_set      (sf_wb_set_q),
-      .upd_way      (sf_touch_way_q)
-  );
-
-  // DECISION, L+4
-  // The maintenance entry's own passes rebuild a filter way. Walker passes
-  // carry its number as well and are told apart by their kind.
-  logic maint_l4;
-
-  logic walk_kind_l4;
-
-  assign walk_kind_l4 = is_walk(stage_q[4].kind);
-  assign maint_l4 = stage_q[4].entry == entry_t'(Entries - 1) && !walk_kind_l4 && !stage_q[4].victim;
-
-  action_t                    act_d;
-  logic                       sf_wb_d;
-  way_t                       sf_wb_way_d;
-  logic                       sf_wb_tag_en_d;
-  logic    [TagWordWidth-1:0] sf_wb_tag_word_d;
-  logic                       sf_wb_vec_en_d;
-  logic    [VecWordWidth-1:0] sf_wb_vec_word_d;
-  logic                       sf_touch_d;
-
-  logic                       hit_room;
-  logic                       sc_wb_d;
-  logic                       sc_wb_hit_way_d;
-  logic    [  ScTagWidth+1:0] sc_wb_word_d;
-  logic                       sc_data_wr_d;
-  logic                       sc_touch_d;
-  wayvec_t                    sc_valid;
-  wayvec_t                    sc_dirty;
-
-  always_comb begin
-    for (int w = 0; w < ScWays; w++) begin
-      sc_valid[w] = sc_res_word[w][0];
-      sc_dirty[w] = sc_res_word[w][1];
-    end
-  end
-
-  lse_hn_decide #(
       .Clusters(Clusters),
-      .SfSets  (SfSets),
-      .ScSets  (ScSets)
+      .ScSets  (ScSets),
+      .SfSets  (SfSets)
+  ) u_victim (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .issue_valid       (issue_valid),
+      .issue_line        (issue_q.req.line),
+      .l2                (stage_q[2]),
+      .l3                (stage_q[3]),
+      .l4_sf_excl        (stage_q[4].sf_excl),
+      .act               (act),
+      .entry_req         (entry_req),
+      .isolate           (isolate),
+      .part_cfg_req      (part_cfg_req),
+      .part_cfg_rsp      (part_cfg_rsp),
+      .sc_allowed        (sc_allowed),
+      .excl_pass         (excl_pass),
+      .sc_plru_done      (sc_plru_done),
+      .sc_early_valid    (sc_early_valid),
+      .sc_early_double   (sc_early_double),
+      .sc_vic_req_d      (sc_vic_req_d),
+      .sc_vic_excluded_d (sc_vic_excluded_d),
+      .sc_vic_preferred_d(sc_vic_preferred_d),
+      .sc_vic_way        (sc_vic_way),
+      .sc_vic_early      (sc_vic_early),
+      .sc_touch_q        (sc_touch_q),
+      .sc_wb_set_q       (sc_wb_set_q),
+      .sc_wb_way         (sc_wb_way),
+      .sf_plru_done      (sf_plru_done),
+      .sf_res_tag_word   (sf_res_tag_word),
+      .sf_res_tag_double (sf_res_tag_double),
+      .sf_res_vec_double (sf_res_vec_double),
+      .sf_vic_req        (sf_vic_req),
+      .sf_vic_preferred  (sf_vic_preferred),
+      .sf_vic_found      (sf_vic_found),
+      .sf_vic_way        (sf_vic_way),
+      .sf_touch_q        (sf_touch_q),
+      .sf_wb_set_q       (sf_wb_set_q),
+      .sf_touch_way_q    (sf_touch_way_q)
+  );
+
+  // DECISION, WALKER AND REBUILD PASSES, WRITE-BACK
+  action_t act_d;
+  logic    sc_data_wr_d;
+  logic    pg_poison;
+  logic    hit_room;
+  wayvec_t sc_valid;
+  wayvec_t sc_dirty;
+
+  always_comb begin
+    for (int sc_way = 0; sc_way < ScWays; sc_way++) begin
+      sc_valid[sc_way] = sc_res_word[sc_way][0];
+      sc_dirty[sc_way] = sc_res_word[sc_way][1];
+    end
+  end
+
+  lse_hn_pipe_decide #(
+      .Entries (Entries),
+      .Clusters(Clusters),
+      .ScSets  (ScSets),
+      .SfSets  (SfSets)
   ) u_decide (
-      .valid           (stage_q[4].valid),
-      .entry           (stage_q[4].entry),
-      .kind            (stage_q[4].kind),
-      .req             (stage_q[4].req),
-      .vic_claimed     (stage_q[4].vic_claimed),
-      .flag            (stage_q[4].flag),
-      .vic_way         (stage_q[4].vic_way),
-      .snoop           (stage_q[4].snoop),
-      .wb_state        (stage_q[4].wb_state),
-      .vb_avail        (vb_avail),
-      .atom_avail      (atom_avail),
-      .hit_room        (hit_room),
-      .isolate         (isolate),
-      .vb_line_hit     (vb_hit_q),
-      .maint           (maint_l4),
-      .unpurged        (unpurged),
-      .sc_hit          (sc_res_hit),
-      .sc_valid        (sc_valid),
-      .sc_dirty        (sc_dirty),
-      .sc_double       (sc_res_double),
-      .sc_allowed      (sc_allowed),
-      .excl_pass       (excl_pass),
-      .sf_hit          (sf_res_hit_clean),
-      .sf_pending      (sf_res_pending),
-      .sf_tag_word     (sf_res_tag_word),
-      .sf_vec_word     (sf_res_vec_word),
-      .sf_tag_double   (sf_res_tag_double),
-      .sf_vec_double   (sf_res_vec_double),
-      .act             (act_d),
-      .sf_wb           (sf_wb_d),
-      .sf_wb_way       (sf_wb_way_d),
-      .sf_wb_tag_en    (sf_wb_tag_en_d),
-      .sf_wb_tag_word  (sf_wb_tag_word_d),
-      .sf_wb_vec_en    (sf_wb_vec_en_d),
-      .sf_wb_vec_word  (sf_wb_vec_word_d),
-      .sf_touch        (sf_touch_d),
-      .sf_vic_req      (sf_vic_req),
-      .sf_vic_preferred(sf_vic_preferred),
-      .sc_wb           (sc_wb_d),
-      .sc_wb_hit_way   (sc_wb_hit_way_d),
-      .sc_hit_way      (sc_hit_way_d),
-      .sc_wb_word      (sc_wb_word_d),
-      .sc_data_wr      (sc_data_wr_d),
-      .sc_touch        (sc_touch_d),
-      .sc_vic_req      (sc_vic_req_d),
-      .sc_vic_excluded (sc_vic_excluded_d),
-      .sc_vic_preferred(sc_vic_preferred_d),
-      .sc_evict        (sc_evict_d)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .l3                (stage_q[3]),
+      .l4                (stage_q[4]),
+      .walk_l4           (walk_l4),
+      .vb_avail          (vb_avail),
+      .atom_avail        (atom_avail),
+      .hit_room          (hit_room),
+      .isolate           (isolate),
+      .vb_hit_q          (vb_hit_q),
+      .unpurged          (unpurged),
+      .entry_valid       (entry_valid),
+      .entry_req         (entry_req),
+      .sc_res_hit        (sc_res_hit),
+      .sc_valid          (sc_valid),
+      .sc_dirty          (sc_dirty),
+      .sc_res_single     (sc_res_single),
+      .sc_res_double     (sc_res_double),
+      .sc_allowed        (sc_allowed),
+      .excl_pass         (excl_pass),
+      .sf_res_hit        (sf_res_hit),
+      .sf_res_hit_clean  (sf_res_hit_clean),
+      .sf_res_pending    (sf_res_pending),
+      .sf_res_tag_word   (sf_res_tag_word),
+      .sf_res_vec_word   (sf_res_vec_word),
+      .sf_res_tag_single (sf_res_tag_single),
+      .sf_res_tag_double (sf_res_tag_double),
+      .sf_res_vec_single (sf_res_vec_single),
+      .sf_res_vec_double (sf_res_vec_double),
+      .sc_vic_way        (sc_vic_way),
+      .sf_vic_found      (sf_vic_found),
+      .sf_vic_way        (sf_vic_way),
+      .sf_vic_req        (sf_vic_req),
+      .sf_vic_preferred  (sf_vic_preferred),
+      .sc_vic_req_d      (sc_vic_req_d),
+      .sc_vic_excluded_d (sc_vic_excluded_d),
+      .sc_vic_preferred_d(sc_vic_preferred_d),
+      .sc_evict_d        (sc_evict_d),
+      .act_d             (act_d),
+      .sc_hit_way_d      (sc_hit_way_d),
+      .sc_data_wr_d      (sc_data_wr_d),
+      .pg_poison         (pg_poison),
+      .act               (act),
+      .sc_wb_q           (sc_wb_q),
+      .sc_wb_set_q       (sc_wb_set_q),
+      .sc_wb_way         (sc_wb_way),
+      .sc_wb_way_en      (sc_wb_way_en),
+      .sc_wb_words       (sc_wb_words),
+      .sc_data_wr_q      (sc_data_wr_q),
+      .sc_touch_q        (sc_touch_q),
+      .sf_wb_q           (sf_wb_q),
+      .sf_wb_set_q       (sf_wb_set_q),
+      .sf_wb_tag_en_q    (sf_wb_tag_en_q),
+      .sf_wb_vec_en_q    (sf_wb_vec_en_q),
+      .sf_wb_tag_word_q  (sf_wb_tag_word_q),
+      .sf_wb_vec_word_q  (sf_wb_vec_word_q),
+      .sf_touch_q        (sf_touch_q),
+      .sf_touch_way_q    (sf_touch_way_q),
+      .wb_bank_next      (wb_bank_next),
+      .wb_bank           (wb_bank),
+      .vchk_line         (vchk_line),
+      .vchk_busy         (vchk_busy),
+      .vres_valid        (vres_valid),
+      .vres_entry        (vres_entry),
+      .vres_busy         (vres_busy),
+      .vres_none         (vres_none),
+      .vres_way          (vres_way),
+      .vres_line         (vres_line),
+      .pend_valid        (pend_valid),
+      .pend_line         (pend_line),
+      .pend_entry        (pend_entry),
+      .issue_valid       (issue_valid),
+      .issue_walk        (issue_walk),
+      .issue_entry       (issue_entry),
+      .force_valid       (force_valid),
+      .force_set         (force_set),
+      .walk_purge        (walk_purge),
+      .walk_release      (walk_release),
+      .entry_hold        (entry_hold),
+      .walk_res          (walk_res),
+      .rebuild_valid     (rebuild_valid),
+      .rebuild_line      (rebuild_line),
+      .rebuild_take      (rebuild_take)
   );
 
   // ATOMIC PASSES
@@ -538,70 +521,7 @@ module lse_hn_pipe
   assign atom_l3_kind  = stage_q[3].kind;
   assign atom_room     = hit_room;
 
-  // WALKER PASSES, L+4
-  logic                                   pg_sf_wb;
-  wayvec_t                                pg_tag_en;
-  wayvec_t                                pg_vec_en;
-  logic    [SfWays-1:0][VecWordWidth-1:0] pg_vec_new;
-  logic                                   pg_sc_drop;
-  logic                                   pg_poison;
-
-  assign walk_l4 = stage_q[4].valid && is_walk(stage_q[4].kind);
-
-  lse_hn_purge #(
-      .Entries (Entries),
-      .Clusters(Clusters),
-      .SfSets  (SfSets)
-  ) u_purge (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .entry_valid  (entry_valid),
-      .entry_req    (entry_req),
-      .l3_set       (stage_q[3].req.line[SfSetWidth-1:0]),
-      .issue_valid  (issue_valid),
-      .issue_walk   (issue_walk),
-      .issue_entry  (issue_entry),
-      .force_valid  (force_valid),
-      .force_set    (force_set),
-      .entry_hold   (entry_hold),
-      .valid        (walk_l4),
-      .kind         (stage_q[4].kind),
-      .line         (stage_q[4].req.line),
-      .epoch        (stage_q[4].epoch),
-      .vb_hit       (vb_hit_q),
-      .purge        (walk_purge),
-      .release_lost (walk_release),
-      .sf_hit       (sf_res_hit),
-      .sf_tag_word  (sf_res_tag_word),
-      .sf_vec_word  (sf_res_vec_word),
-      .sf_tag_double(sf_res_tag_double),
-      .sf_vec_double(sf_res_vec_double),
-      .sf_wb        (pg_sf_wb),
-      .sf_tag_en    (pg_tag_en),
-      .sf_vec_en    (pg_vec_en),
-      .sf_vec_new   (pg_vec_new),
-      .sc_drop      (pg_sc_drop),
-      .poison       (pg_poison),
-      .walk_res     (walk_res)
-  );
-
-
-
-  // FILTER REBUILD
-  lse_hn_rebuild #(
-      .SfSets(SfSets)
-  ) u_rebuild (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .valid        (stage_q[4].valid),
-      .line         (stage_q[4].req.line),
-      .sf_tag_word  (sf_res_tag_word),
-      .sf_tag_double(sf_res_tag_double),
-      .sf_vec_double(sf_res_vec_double),
-      .rebuild_valid(rebuild_valid),
-      .rebuild_line (rebuild_line),
-      .rebuild_take (rebuild_take)
-  );
+  assign walk_l4       = stage_q[4].valid && is_walk(stage_q[4].kind);
 
   // CACHE DATA SIDE, L+4 TO L+7
   lse_hn_pipe_data #(
@@ -682,80 +602,6 @@ module lse_hn_pipe
       .copy_slot          (copy_slot),
       .copy_data          (copy_data),
       .copy_poison        (copy_poison)
-  );
-
-  // WRITE-BACK AND VICTIM CHECK, L+5 TO L+7
-  lse_hn_pipe_wb #(
-      .Entries (Entries),
-      .Clusters(Clusters),
-      .ScSets  (ScSets),
-      .SfSets  (SfSets)
-  ) u_wb (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .l4_valid         (stage_q[4].valid),
-      .l4_line          (stage_q[4].req.line),
-      .walk_l4          (walk_l4),
-      .act_d            (act_d),
-      .sf_wb_d          (sf_wb_d),
-      .sf_wb_way_d      (sf_wb_way_d),
-      .sf_wb_tag_en_d   (sf_wb_tag_en_d),
-      .sf_wb_tag_word_d (sf_wb_tag_word_d),
-      .sf_wb_vec_en_d   (sf_wb_vec_en_d),
-      .sf_wb_vec_word_d (sf_wb_vec_word_d),
-      .sf_touch_d       (sf_touch_d),
-      .sc_wb_d          (sc_wb_d),
-      .sc_wb_hit_way_d  (sc_wb_hit_way_d),
-      .sc_hit_way_d     (sc_hit_way_d),
-      .sc_wb_word_d     (sc_wb_word_d),
-      .sc_data_wr_d     (sc_data_wr_d),
-      .sc_touch_d       (sc_touch_d),
-      .pg_sf_wb         (pg_sf_wb),
-      .pg_tag_en        (pg_tag_en),
-      .pg_vec_en        (pg_vec_en),
-      .pg_vec_new       (pg_vec_new),
-      .pg_sc_drop       (pg_sc_drop),
-      .pg_poison        (pg_poison),
-      .sc_res_hit       (sc_res_hit),
-      .sc_res_single    (sc_res_single),
-      .sc_res_double    (sc_res_double),
-      .sf_res_tag_word  (sf_res_tag_word),
-      .sf_res_tag_single(sf_res_tag_single),
-      .sf_res_tag_double(sf_res_tag_double),
-      .sf_res_vec_single(sf_res_vec_single),
-      .sf_res_vec_double(sf_res_vec_double),
-      .sc_vic_way       (sc_vic_way),
-      .sf_vic_found     (sf_vic_found),
-      .sf_vic_way       (sf_vic_way),
-      .act              (act),
-      .sc_wb_q          (sc_wb_q),
-      .sc_wb_set_q      (sc_wb_set_q),
-      .sc_wb_way        (sc_wb_way),
-      .sc_wb_way_en     (sc_wb_way_en),
-      .sc_wb_words      (sc_wb_words),
-      .sc_data_wr_q     (sc_data_wr_q),
-      .sc_touch_q       (sc_touch_q),
-      .sf_wb_q          (sf_wb_q),
-      .sf_wb_set_q      (sf_wb_set_q),
-      .sf_wb_tag_en_q   (sf_wb_tag_en_q),
-      .sf_wb_vec_en_q   (sf_wb_vec_en_q),
-      .sf_wb_tag_word_q (sf_wb_tag_word_q),
-      .sf_wb_vec_word_q (sf_wb_vec_word_q),
-      .sf_touch_q       (sf_touch_q),
-      .sf_touch_way_q   (sf_touch_way_q),
-      .wb_bank_next     (wb_bank_next),
-      .wb_bank          (wb_bank),
-      .vchk_line        (vchk_line),
-      .vchk_busy        (vchk_busy),
-      .vres_valid       (vres_valid),
-      .vres_entry       (vres_entry),
-      .vres_busy        (vres_busy),
-      .vres_none        (vres_none),
-      .vres_way         (vres_way),
-      .vres_line        (vres_line),
-      .pend_valid       (pend_valid),
-      .pend_line        (pend_line),
-      .pend_entry       (pend_entry)
   );
 
   // The stage registers carry the whole pass, and each step reads its own fields.

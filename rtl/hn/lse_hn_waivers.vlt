@@ -30,6 +30,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hn/lse_hn_pipe_out.sv" -match "*hit_head
 
 // Array results and counts that the slice does not use yet are left open.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/hn/lse_hn_pipe.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/hn/lse_hn_pipe_victim.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/hn/lse_hn_pipe_excl.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/hn/lse_hn_slice.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/hn/lse_hn_tracker.sv"
