@@ -515,18 +515,46 @@ task test_model_grant_before_retry();
 endtask
 
 // MODEL CASE: BACK-INVALIDATION DATA AND FILL
+// The port log as notes: back-invalidations and their answers, memory reads,
+// and each victim buffer write from its request to its CompDBIDResp.
+function void victim_timeline();
+  foreach (port_log[i]) begin
+    hn_port_event_t e = port_log[i];
+    string what = "";
+    if (e.from_slice && e.channel == 2 && e.txn_id[6])
+      what = $sformatf("back-invalidation 0x%0h opcode 0x%0h to 0x%0h TxnID %0d", addr_of(e.line),
+                       e.opcode, e.node, e.txn_id);
+    else if (!e.from_slice && e.channel inside {1, 3} && is_cluster(e.node) && e.txn_id[6] &&
+             e.opcode inside {int'(RSP_SNP_RESP), int'(DAT_SNP_RESP_DATA)})
+      what = $sformatf("answer opcode 0x%0h on channel %0d from 0x%0h TxnID %0d", e.opcode,
+                       e.channel, e.node, e.txn_id);
+    else if (e.from_slice && e.channel == 0 && e.opcode == int'(REQ_READ_NO_SNP))
+      what = $sformatf("memory read 0x%0h TxnID %0d", addr_of(e.line), e.txn_id);
+    else if (e.from_slice && e.channel == 0 && e.txn_id >= 64)
+      what = $sformatf("victim write 0x%0h TxnID %0d", addr_of(e.line), e.txn_id);
+    else if (!e.from_slice && e.channel == 1 && !is_cluster(e.node) && e.txn_id >= 64 &&
+             e.opcode == int'(RSP_COMP_DBID_RESP))
+      what = $sformatf("victim write CompDBIDResp TxnID %0d", e.txn_id);
+    else if (!e.from_slice && e.channel == 0)
+      what = $sformatf("request opcode 0x%0h 0x%0h from 0x%0h", e.opcode, addr_of(e.line), e.node);
+    if (what != "") hn_report::note($sformatf("timeline %0d: %s", e.cycle, what));
+  end
+endfunction
+
 task test_model_backinv_fill();
   line_addr_t lines[$];
   mem.write_latency_min = 300;
   mem.write_latency_max = 400;
   set_lines(16 + 12, lines);
   for (int i = 0; i < 16; i++) make_dirty(0, lines[i]);
+  start_log();
   for (int i = 16; i < 28; i++) requesters[1].issue(REQ_READ_SHARED, lines[i], '0);
   wait_idle();
   for (int i = 0; i < 28; i++)
     if (requesters[2].state_of(lines[i]) == ST_I)
       requesters[2].issue(REQ_READ_SHARED, lines[i], '0);
   wait_idle();
+  victim_timeline();
   hn_report::note($sformatf("at most %0d victim buffer writes at once", mem.max_victim_writes));
   hn_report::check(
       mem.max_victim_writes >= 8, $sformatf(
