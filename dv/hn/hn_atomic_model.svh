@@ -22,6 +22,7 @@ class hn_ext_txn extends hn_txn;
   bit              data_seen;
   bit              done;
   bit              in_batch;  // a read ordered among the atomics of its line
+  bit              cancel;  // operand sent as WriteDataCancel, so the atomic is not performed
 endclass
 
 // bytes an atomic reads and writes, or zero when its size or alignment is refused
@@ -213,6 +214,7 @@ class hn_atomic_agent;
   hn_atomic_batch  batches        [line_addr_t];
   int unsigned     atomics_checked               = 0;
   int unsigned     refused_checked               = 0;
+  int unsigned     cancelled_checked             = 0;
 
   function new(hn_env env);
     this.env = env;
@@ -267,7 +269,8 @@ class hn_atomic_agent;
 
   function hn_ext_txn issue_atomic(int r, req_op_e op, atomic_op_e atomic_op, pa_t addr,
                                    int unsigned size, bit endian, data_t operand,
-                                   poison_t operand_poison = '0, qos_t qos = '0);
+                                   poison_t operand_poison = '0, qos_t qos = '0,
+                                   bit cancel = 0);
     hn_ext_txn txn = start(r, EXT_ATOMIC, op, addr, qos);
     int unsigned offset = addr[5:0];
     int unsigned n = atomic_bytes(op, size, offset);
@@ -283,6 +286,7 @@ class hn_atomic_agent;
     txn.bytes = n;
     txn.operand = operand;
     txn.operand_poison = operand_poison;
+    txn.cancel = cancel;
     txn.operand_be = '0;
     if (n != 0) begin
       int unsigned block = (op == REQ_ATOMIC_COMPARE) ? 2 * n : n;
@@ -455,10 +459,12 @@ class hn_atomic_agent;
       beat.tgt_id = rsp.src_id;
       beat.src_id = q.id;
       beat.txn_id = rsp.dbid;
-      beat.opcode = DAT_NON_COPY_BACK_WR_DATA;
+      beat.opcode = txn.cancel ? DAT_WRITE_DATA_CANCEL : DAT_NON_COPY_BACK_WR_DATA;
       beat.resp = RESP_I;
       beat.data_id = order[0];
-      if (txn.kind == EXT_ATOMIC) begin
+      if (txn.cancel) begin
+        // no data and no byte enables
+      end else if (txn.kind == EXT_ATOMIC) begin
         if (order == int'(txn.fields.addr[5])) begin
           beat.data = txn.operand;
           beat.byte_en = txn.operand_be;
@@ -615,7 +621,7 @@ class hn_atomic_agent;
       line_poison_t next_poison;
       line_data_t   value;
       line_poison_t value_poison;
-      if (order[i].in_batch) begin
+      if (order[i].in_batch || order[i].cancel) begin
         ret.push_back(data);
         ret_poison.push_back(poison);
         continue;
@@ -649,7 +655,7 @@ class hn_atomic_agent;
       line_poison_t next_poison;
       line_data_t   value_ret;
       line_poison_t value_ret_poison;
-      if (order[i].in_batch) continue;
+      if (order[i].in_batch || order[i].cancel) continue;
       atomic_result(order[i].op, order[i].fields.atomic_op, order[i].fields.size,
                     order[i].fields.endian, order[i].fields.addr[5:0], value, value_poison,
                     order[i].operand, order[i].operand_poison, next, next_poison, value_ret,
@@ -701,6 +707,19 @@ class hn_atomic_agent;
                          ));
         env.count("ReadShared among atomics");
         read_last = 1;
+        continue;
+      end
+      if (t.cancel) begin
+        // Not performed, and its returned data is not checked. The CompDBIDResp of
+        // AtomicStore leaves before the operand, so only a CompData can carry the error.
+        if (t.op != REQ_ATOMIC_STORE)
+          hn_report::check(t.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}, $sformatf(
+                           "%s: cancelled, CompData error %s, expected DERR or NDERR",
+                           what,
+                           t.resp_err.name()
+                           ));
+        cancelled_checked++;
+        env.count("atomic cancelled");
         continue;
       end
       read_last = read_last && t.bytes == 0;

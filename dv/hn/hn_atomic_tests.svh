@@ -15,6 +15,7 @@ task run_atomic_tests(string name, output bit known);
     "atomic_read_order": test_atomic_read_order();
     "atomic_victim": test_atomic_victim();
     "atomic_zero_partition": test_atomic_zero_partition();
+    "atomic_cancel": test_atomic_cancel();
     "excl_pairs": test_excl_pairs();
     "excl_race": test_excl_race();
     "stash_targets": test_stash_targets();
@@ -1371,4 +1372,108 @@ task test_partition_fills();
       counted("partition fill") > 50 && counted("partition hit") > 50, $sformatf(
       "%0d fills and %0d hits seen", counted("partition fill"), counted("partition hit")));
   set_partitions('{16'hffff, 16'hffff, 16'hffff, 16'hffff}, '{0, 0, 0, 0}, 0);
+endtask
+
+// WRITEDATACANCEL OF AN OPERAND
+// Every atomic opcode cancels its operand, on a line no cluster holds and on a
+// line dirty at another cluster. The atomic is not performed, its CompData
+// carries an error and the error is recorded. Eight cancels at once follow,
+// then eight atomics whose operands must all be held at once, and a tracker
+// filled with reads of every class.
+task test_atomic_cancel();
+  req_op_e ops[4] = '{REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+  line_addr_t lines[$];
+  line_addr_t fillers[$];
+  logic [31:0] status;
+  logic [31:0] syndrome;
+  longint unsigned start;
+  longint unsigned first_answer;
+  int unsigned early_dbids = 0;
+  int unsigned most_in_use = 0;
+  cfg_write(12'h080, 32'h1);
+
+  // one at a time
+  foreach (ops[i]) begin
+    for (int held = 0; held < 2; held++) begin
+      line_addr_t line = random_line();
+      int r = (held || i % 2) ? 0 : clusters;
+      int unsigned size = (ops[i] == REQ_ATOMIC_COMPARE) ? 3 : 2;
+      int unsigned offset = aligned_offset(ops[i], size);
+      string what = $sformatf("%s cancelled on a line %s", ops[i].name(),
+                              held ? "dirty at cluster 1" : "no cluster holds");
+      hn_ext_txn txn;
+      if (held) make_dirty(1, line);
+      txn = atomics.issue_atomic(r, ops[i], ATOMIC_ADD, addr_of(line) + offset, size, 0,
+                                 make_operand(ops[i], size, offset, 1, line), '0, '0, 1);
+      wait_line(r, line);
+      hn_report::check(txn.done, {what, ": not complete"});
+      run(20);
+      cfg_read(12'h080, status);
+      cfg_read(12'h08c, syndrome);
+      hn_report::check(status[0], $sformatf("%s: no error recorded, ERR_STATUS %08h", what, status));
+      hn_report::note($sformatf("%s: ERR_STATUS %08h ERR_SYNDROME %08h", what, status, syndrome));
+      cfg_write(12'h080, 32'h1);
+      read_back('{line});
+    end
+  end
+
+  // eight at once, one per operand entry
+  for (int k = 0; k < 8; k++) lines.push_back(random_line());
+  foreach (lines[k])
+    void'(atomics.issue_atomic(k % requesters.size(), REQ_ATOMIC_LOAD, ATOMIC_ADD, addr_of(
+          lines[k]) + 8 * k, 3, 0, make_operand(REQ_ATOMIC_LOAD, 3, 8 * k, 1, lines[k]), '0, '0, 1));
+  wait_idle();
+  run(20);
+  cfg_expect(12'h240, 32'h0001_0000, "STATUS after eight cancels", 32'h0001_00ff);
+  cfg_write(12'h080, 32'h1);
+  read_back(lines);
+
+  // Every operand entry again. Each line is held by a cluster that answers
+  // late, so all eight DBIDResps leave before the first snoop answer.
+  lines = {};
+  for (int k = 0; k < 8; k++) begin
+    lines.push_back(random_line());
+    issue_wait(3, REQ_READ_SHARED, lines[k]);
+  end
+  snoop_delay(3, 400);
+  start_log();
+  start = hn_report::cycle;
+  foreach (lines[k])
+    void'(atomics.issue_atomic(k % 3, REQ_ATOMIC_LOAD, ATOMIC_ADD, addr_of(lines[k]) + 8 * k, 3, 0,
+                               make_operand(REQ_ATOMIC_LOAD, 3, 8 * k, 1, lines[k])));
+  wait_idle();
+  snoop_delay(3, 0);
+  first_answer = snoop_answer_in(3, start);
+  foreach (port_log[i])
+    if (port_log[i].from_slice && port_log[i].channel == 1 &&
+        port_log[i].opcode == int'(RSP_DBID_RESP) && port_log[i].cycle < first_answer)
+      early_dbids++;
+  logging = 0;
+  hn_report::check(first_answer != 0 && early_dbids == 8, $sformatf(
+                   "%0d DBIDResps before the first snoop answer at %0d, expected 8",
+                   early_dbids,
+                   first_answer
+                   ));
+
+  // every tracker entry again, reads of all four classes against slow memory
+  fresh_lines(72, fillers);
+  mem.read_latency_min = 1200;
+  mem.read_latency_max = 1300;
+  foreach (fillers[i]) begin
+    requesters[i % 2 ? 3 : 2].issue(REQ_READ_SHARED, fillers[i], qos_t'((i % 4) << 2));
+    tick();
+  end
+  for (int poll = 0; poll < 40; poll++) begin
+    cfg_read(12'h240, status);
+    if (int'(status[7:0]) > most_in_use) most_in_use = status[7:0];
+    run(10);
+  end
+  hn_report::check(most_in_use == tracker_entries - 1, $sformatf(
+                   "at most %0d tracker entries in use, expected %0d",
+                   most_in_use,
+                   tracker_entries - 1
+                   ));
+  wait_idle();
+  mem.read_latency_min = 20;
+  mem.read_latency_max = 60;
 endtask

@@ -10,6 +10,7 @@ task run_ras_tests(string name, output bit known);
     "purge_busy_set": test_purge_busy_set();
     "vector_rebuild": test_vector_rebuild();
     "broadcast_clean_unique": test_broadcast_clean_unique();
+    "broadcast_atomic": test_broadcast_atomic();
     default: known = 0;
   endcase
 endtask
@@ -391,4 +392,100 @@ task test_broadcast_clean_unique();
   broadcast_case(1, 1, 1, "LOST way, requester SD");
   broadcast_case(1, 1, 2, "LOST way, requester SC, owner SD");
   broadcast_case(1, 0, 1, "LOST way, requester SC, clean line");
+endtask
+
+// ATOMICS ON A LOST OR PENDING WAY
+// An atomic finds its line's filter way waiting for a rebuild, or misses a set
+// whose way of the line became LOST, while a cluster may hold the line dirty.
+// It must snoop every cluster, its requester too, before the ALU runs, so the
+// old value comes from the dirty copy. The atomic model checks the old and
+// new values, and no cluster may hold the line afterwards.
+task broadcast_atomic_case(bit lost, bit dirty, int r, req_op_e op, atomic_op_e atomic_op,
+                           string what);
+  line_addr_t w = bank0_line();
+  line_data_t newest;
+  line_poison_t newest_poison;
+  int unsigned size = (op == REQ_ATOMIC_COMPARE) ? 4 : 3;
+  int unsigned offset;
+  longint unsigned start;
+  longint unsigned done_cycle;
+  hn_ext_txn txn;
+
+  if (dirty) sd_sc_sc(w);
+  else sc_sc(w);
+  hn_report::check(ref_model.only_value(w, newest, newest_poison), {
+                   what, ": setup leaves more than one value"});
+  if (dirty) hn_report::check(newest == requesters[1].data[w], {what, ": setup value not SD"});
+
+  if (lost) begin
+    flip_stored(1, filter_row(w), TagBit);
+    flip_stored(1, filter_row(w), TagBit + 1);
+    issue_wait(0, REQ_READ_SHARED, w ^ line_addr_t'(1 << 11));
+  end else begin
+    flip_stored(3, filter_row(w), VecBase + 1);
+    flip_stored(3, filter_row(w), VecBase + 2);
+  end
+  start_log();
+  start = hn_report::cycle;
+  offset = aligned_offset(op, size);
+  txn = atomics.issue_atomic(r, op, atomic_op, addr_of(w) + offset, size, hn_rng::chance(50),
+                             make_operand(op, size, offset, 1, w));
+  wait_line(r, w);
+  run(200);
+  done_cycle = (op == REQ_ATOMIC_STORE) ?
+      first_event(1, 1, requesters[r].id, RSP_COMP_DBID_RESP, start) :
+      first_event(1, 3, requesters[r].id, DAT_COMP_DATA, start);
+  hn_report::check(txn.done, {what, ": atomic not complete"});
+
+  // every cluster snooped before the completion, the requester included
+  for (int q = 0; q < clusters; q++) begin
+    int opcode;
+    longint unsigned snooped = snoop_to(q, w, start, opcode);
+    longint unsigned answered = snoop_answer_in(q, start);
+    hn_report::check(
+        snooped != 0 && opcode inside {SNP_CLEAN_INVALID, SNP_UNIQUE}, $sformatf(
+        "%s: %s got snoop opcode 0x%0h, expected SnpCleanInvalid of the broadcast",
+        what,
+        requesters[q].name,
+        opcode
+        ));
+    hn_report::check(
+        answered != 0 && done_cycle > answered, $sformatf(
+        "%s: completion at %0d before the answer of %s at %0d",
+        what,
+        done_cycle,
+        requesters[q].name,
+        answered
+        ));
+    hn_report::check(
+        first_event(1, 2, requesters[q].id, int'(SNP_CLEAN_INVALID), start, tracker_entries - 1
+        ) == 0, $sformatf(
+        "%s: maintenance entry snooped %s before the atomic", what, requesters[q].name));
+    hn_report::check(
+        requesters[q].state_of(w) == ST_I, $sformatf(
+        "%s: %s keeps %s after the atomic", what, requesters[q].name,
+        state_name(requesters[q].state_of(w))));
+  end
+  expect_record(2, 4, what);
+  read_back('{w});
+endtask
+
+task test_broadcast_atomic();
+  hn_report::check(clusters == 4, "broadcast_atomic runs in the small build only");
+  clear_record();
+
+  broadcast_atomic_case(0, 1, 1, REQ_ATOMIC_LOAD, ATOMIC_ADD, "pending way, requester SD");
+  broadcast_atomic_case(0, 1, 2, REQ_ATOMIC_SWAP, ATOMIC_ADD,
+                        "pending way, requester SC, owner SD");
+  broadcast_atomic_case(0, 1, clusters, REQ_ATOMIC_STORE, ATOMIC_EOR,
+                        "pending way, I/O requester, owner SD");
+  broadcast_atomic_case(0, 0, 1, REQ_ATOMIC_COMPARE, ATOMIC_ADD,
+                        "pending way, requester SC, clean line");
+  broadcast_atomic_case(1, 1, 1, REQ_ATOMIC_STORE, ATOMIC_SET, "LOST way, requester SD");
+  broadcast_atomic_case(1, 1, 2, REQ_ATOMIC_LOAD, ATOMIC_UMAX,
+                        "LOST way, requester SC, owner SD");
+  broadcast_atomic_case(1, 1, clusters, REQ_ATOMIC_COMPARE, ATOMIC_ADD,
+                        "LOST way, I/O requester, owner SD");
+  broadcast_atomic_case(1, 0, 0, REQ_ATOMIC_SWAP, ATOMIC_ADD,
+                        "LOST way, cluster without a copy, clean line");
 endtask

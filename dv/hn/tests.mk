@@ -23,7 +23,10 @@ HNV_ATOMIC := atomic_ops atomic_bounds atomic_refused atomic_holders atomic_pois
   atomic_parallel atomic_same_line atomic_read_order atomic_victim atomic_zero_partition \
   atomic_retry excl_pairs excl_race stash_targets partition_registers partition_fills
 HNV_PASS += $(HNV_ATOMIC)
-HNV_ALL := $(HNV_PASS) $(HNV_MORE)
+
+# written ahead of the slice functions they test, so they fail until those land
+HNV_AHEAD := broadcast_atomic atomic_cancel
+HNV_ALL := $(HNV_PASS) $(HNV_MORE) $(HNV_AHEAD)
 HNV_LARGE := random
 
 UNIT_TESTS += test-hn
