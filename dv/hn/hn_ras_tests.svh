@@ -399,8 +399,10 @@ endtask
 // whose way of the line became LOST, while a cluster may hold the line dirty.
 // It must snoop every cluster, its requester too, before the ALU runs, so the
 // old value comes from the dirty copy. The atomic model checks the old and
-// new values, and no cluster may hold the line afterwards.
-task broadcast_atomic_case(bit lost, bit dirty, int r, req_op_e op, atomic_op_e atomic_op,
+// new values, and no cluster may hold the line afterwards. The holders are SC
+// at clusters 1 and 2 (holding 0), SD at 1 with SC at 2 and 3 (holding 1), or
+// UD at 1 alone (holding 2), whose value the system cache has never seen.
+task broadcast_atomic_case(bit lost, int holding, int r, req_op_e op, atomic_op_e atomic_op,
                            string what);
   line_addr_t w = bank0_line();
   line_data_t newest;
@@ -411,11 +413,19 @@ task broadcast_atomic_case(bit lost, bit dirty, int r, req_op_e op, atomic_op_e 
   longint unsigned done_cycle;
   hn_ext_txn txn;
 
-  if (dirty) sd_sc_sc(w);
-  else sc_sc(w);
+  case (holding)
+    0: sc_sc(w);
+    1: sd_sc_sc(w);
+    default: begin
+      // every granule new, so no old value can be taken from the system cache
+      make_dirty(1, w);
+      requesters[1].store_value(w, hn_rng::data(), '0);
+    end
+  endcase
   hn_report::check(ref_model.only_value(w, newest, newest_poison), {
                    what, ": setup leaves more than one value"});
-  if (dirty) hn_report::check(newest == requesters[1].data[w], {what, ": setup value not SD"});
+  if (holding != 0)
+    hn_report::check(newest == requesters[1].data[w], {what, ": setup value not at cluster 1"});
 
   if (lost) begin
     flip_stored(1, filter_row(w), TagBit);
@@ -474,6 +484,11 @@ task test_broadcast_atomic();
   hn_report::check(clusters == 4, "broadcast_atomic runs in the small build only");
   clear_record();
 
+  broadcast_atomic_case(0, 2, 2, REQ_ATOMIC_LOAD, ATOMIC_ADD, "pending way, owner UD");
+  broadcast_atomic_case(0, 2, 1, REQ_ATOMIC_SWAP, ATOMIC_ADD, "pending way, requester UD");
+  broadcast_atomic_case(1, 2, clusters, REQ_ATOMIC_LOAD, ATOMIC_SMAX,
+                        "LOST way, I/O requester, owner UD");
+  broadcast_atomic_case(1, 2, 1, REQ_ATOMIC_COMPARE, ATOMIC_ADD, "LOST way, requester UD");
   broadcast_atomic_case(0, 1, 1, REQ_ATOMIC_LOAD, ATOMIC_ADD, "pending way, requester SD");
   broadcast_atomic_case(0, 1, 2, REQ_ATOMIC_SWAP, ATOMIC_ADD,
                         "pending way, requester SC, owner SD");
