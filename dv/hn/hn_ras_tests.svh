@@ -11,6 +11,7 @@ task run_ras_tests(string name, output bit known);
     "vector_rebuild": test_vector_rebuild();
     "broadcast_clean_unique": test_broadcast_clean_unique();
     "broadcast_atomic": test_broadcast_atomic();
+    "error_syndromes": test_error_syndromes();
     default: known = 0;
   endcase
 endtask
@@ -503,4 +504,137 @@ task test_broadcast_atomic();
                         "LOST way, I/O requester, owner SD");
   broadcast_atomic_case(1, 0, 0, REQ_ATOMIC_SWAP, ATOMIC_ADD,
                         "LOST way, cluster without a copy, clean line");
+endtask
+
+// ERROR RECORD SOURCES, ADDRESSES AND SYNDROMES
+// Each array takes two single-bit errors in way 0 (or granule 0) and then
+// both bits at once. Besides class and source, the record must give the
+// address and syndrome fields of the source table. The code is linear, so
+// the double's syndrome is the XOR of the two singles' syndromes.
+task record_fields(int cls, int source, bit double_bit, bit vector_word, bit addr_valid,
+                   line_addr_t line, string what, output logic [7:0] syndrome_bits);
+  logic [31:0] status;
+  logic [31:0] addr_lo;
+  logic [31:0] addr_hi;
+  logic [31:0] syndrome;
+  pa_t recorded;
+  cfg_read(12'h080, status);
+  cfg_read(12'h084, addr_lo);
+  cfg_read(12'h088, addr_hi);
+  cfg_read(12'h08c, syndrome);
+  recorded = {addr_hi[15:0], addr_lo};
+  syndrome_bits = syndrome[7:0];
+  hn_report::check(
+      status[0] && status[5:4] == 2'(cls) && syndrome[23:16] == 8'(source), $sformatf(
+      "%s: ERR_STATUS %08h ERR_SYNDROME %08h, expected class %0d from source %0d",
+      what,
+      status,
+      syndrome,
+      cls,
+      source
+      ));
+  hn_report::check(status[2] == addr_valid, $sformatf(
+                   "%s: ADDR_VALID %0b, expected %0b", what, status[2], addr_valid));
+  // without ADDR_VALID only the filter source gives the address a meaning
+  if (addr_valid || source == 4)
+    hn_report::check(line_of(recorded) == line, $sformatf(
+                     "%s: address 0x%0h, expected line 0x%0h", what, recorded, addr_of(line)));
+  hn_report::check(syndrome[13] == double_bit && syndrome[12] == vector_word &&
+                       syndrome[11:8] == 4'd0 && syndrome[7:0] != 8'd0,
+                   $sformatf(
+                   "%s: ERR_SYNDROME %08h, expected double %0b, vector word %0b, way or granule 0 and a syndrome",
+                   what,
+                   syndrome,
+                   double_bit,
+                   vector_word
+                   ));
+  cfg_write(12'h080, 32'h1);
+  run(4);
+endtask
+
+task check_linear(logic [7:0] first, logic [7:0] second, logic [7:0] both, string what);
+  hn_report::check(both == (first ^ second), $sformatf(
+                   "%s: double-bit syndrome %02h, the single-bit syndromes %02h and %02h give %02h",
+                   what,
+                   both,
+                   first,
+                   second,
+                   first ^ second
+                   ));
+endtask
+
+task test_error_syndromes();
+  line_addr_t lines[12];
+  logic [7:0] found[12];
+  logic [31:0] value;
+  longint unsigned start;
+  hn_report::check(clusters == 4, "error_syndromes runs in the small build only");
+  foreach (lines[i]) lines[i] = bank0_line();
+  cfg_write(12'h090, 32'h0);
+  clear_record();
+  ref_model.poison_may_grow = 1;
+
+  // cache tag word
+  for (int i = 0; i < 3; i++) begin
+    warm_line(1, lines[i]);
+    if (i != 1) flip_stored(0, tag_row(lines[i]), TagBit);
+    if (i != 0) flip_stored(0, tag_row(lines[i]), TagBit + 1);
+    issue_wait(2, REQ_READ_SHARED, lines[i]);
+    if (i < 2)
+      record_fields(0, 3, 0, 0, 1, lines[i], $sformatf("cache tag single %0d", i), found[i]);
+    else record_fields(2, 3, 1, 0, 0, '0, "cache tag double, clean line", found[i]);
+    issue_wait(2, REQ_EVICT, lines[i]);
+  end
+  check_linear(found[0], found[1], found[2], "cache tag");
+
+  // cache data granule, read by a hit
+  for (int i = 3; i < 6; i++) begin
+    warm_line(1, lines[i]);
+    if (i != 4) flip_stored(2, data_word(lines[i]), DataBit);
+    if (i != 3) flip_stored(2, data_word(lines[i]), DataBit + 9);
+    issue_wait(2, REQ_READ_SHARED, lines[i]);
+    if (i < 5)
+      record_fields(0, 5, 0, 0, 1, lines[i], $sformatf("cache data single %0d", i - 3), found[i]);
+    else record_fields(1, 5, 1, 0, 1, lines[i], "cache data double", found[i]);
+    issue_wait(2, REQ_EVICT, lines[i]);
+  end
+  check_linear(found[3], found[4], found[5], "cache data");
+
+  // filter tag word, looked up by another line of the set
+  for (int i = 6; i < 9; i++) begin
+    line_addr_t other = lines[i] ^ line_addr_t'(1 << 11);
+    issue_wait(1, REQ_READ_SHARED, lines[i]);
+    if (i != 7) flip_stored(1, filter_row(lines[i]), TagBit);
+    if (i != 6) flip_stored(1, filter_row(lines[i]), TagBit + 1);
+    issue_wait(3, REQ_READ_SHARED, other);
+    if (i < 8)
+      record_fields(0, 4, 0, 0, 0, other, $sformatf("filter tag single %0d", i - 6), found[i]);
+    else record_fields(2, 4, 1, 0, 0, other, "filter tag double", found[i]);
+    issue_wait(3, REQ_EVICT, other);
+  end
+  check_linear(found[6], found[7], found[8], "filter tag");
+
+  // filter vector word
+  for (int i = 9; i < 12; i++) begin
+    line_addr_t other = lines[i] ^ line_addr_t'(1 << 11);
+    issue_wait(1, REQ_READ_SHARED, lines[i]);
+    if (i != 10) flip_stored(3, filter_row(lines[i]), VecBase + 1);
+    if (i != 9) flip_stored(3, filter_row(lines[i]), VecBase + 2);
+    issue_wait(3, REQ_READ_SHARED, other);
+    if (i < 11)
+      record_fields(0, 4, 0, 1, 0, other, $sformatf("filter vector single %0d", i - 9), found[i]);
+    else record_fields(2, 4, 1, 1, 0, other, "filter vector double", found[i]);
+    issue_wait(3, REQ_EVICT, other);
+  end
+  check_linear(found[9], found[10], found[11], "filter vector");
+  run(2000);
+  expect_ce(8, "eight single-bit errors");
+
+  cfg_write(12'h274, 32'h1);
+  start = hn_report::cycle;
+  do begin
+    run(64);
+    cfg_read(12'h274, value);
+  end while (value[0] && hn_report::cycle - start < 20000);
+  hn_report::check(!value[0], "LOST_RELEASE still busy");
 endtask
