@@ -12,6 +12,7 @@ task run_ras_tests(string name, output bit known);
     "broadcast_clean_unique": test_broadcast_clean_unique();
     "broadcast_atomic": test_broadcast_atomic();
     "error_syndromes": test_error_syndromes();
+    "filter_injector_words": test_filter_injector_words();
     default: known = 0;
   endcase
 endtask
@@ -637,4 +638,58 @@ task test_error_syndromes();
     cfg_read(12'h274, value);
   end while (value[0] && hn_report::cycle - start < 20000);
   hn_report::check(!value[0], "LOST_RELEASE still busy");
+endtask
+
+// WORDS HIT BY THE FILTER INJECTOR
+// With a single-bit error on every filter read, each request's record tells
+// which of the 32 words of the row took it: a tag or a vector word (syndrome
+// bit 12) and its way (bits 11 to 8). Over 48 requests both kinds and most
+// ways must be seen, every error corrected and counted.
+task test_filter_injector_words();
+  int unsigned words[2][16];
+  int unsigned kinds = 0;
+  int unsigned ways = 0;
+  logic [31:0] status;
+  logic [31:0] syndrome;
+  logic [31:0] injected;
+  line_addr_t lines[$];
+  cfg_write(12'h090, 32'h0);
+  clear_record();
+  cfg_write(12'h184, 32'h2468_ace1);
+  cfg_write(12'h188, 32'h1357_9bdf);
+  cfg_write(12'h180, 32'h0000_0001);  // single-bit errors on every read
+  fresh_lines(48, lines);
+
+  foreach (lines[i]) begin
+    issue_wait(i % clusters, REQ_READ_SHARED, lines[i]);
+    cfg_read(12'h080, status);
+    cfg_read(12'h08c, syndrome);
+    hn_report::check(status[0] && status[5:4] == 2'd0 && syndrome[23:16] == 8'd4 &&
+                         !syndrome[13], $sformatf(
+                     "request %0d: ERR_STATUS %08h ERR_SYNDROME %08h, expected a corrected filter error",
+                     i,
+                     status,
+                     syndrome
+                     ));
+    words[syndrome[12]][syndrome[11:8]]++;
+    clear_record();
+  end
+  cfg_write(12'h180, 32'h0);
+  run(20);
+
+  for (int kind = 0; kind < 2; kind++) begin
+    int unsigned seen = 0;
+    for (int way = 0; way < 16; way++) if (words[kind][way] != 0) seen++;
+    if (seen != 0) kinds++;
+    ways += seen;
+  end
+  hn_report::note($sformatf("filter injector: %0d of 32 words hit over %0d requests", ways,
+                            lines.size()));
+  hn_report::check(kinds == 2, "the injector hit only tag words or only vector words");
+  hn_report::check(ways >= 16, $sformatf("the injector hit only %0d of the 32 words", ways));
+  cfg_read(12'h18c, injected);
+  hn_report::check(injected >= lines.size(), $sformatf(
+                   "INJ_SINGLE_COUNT %0d for %0d requests", injected, lines.size()));
+  cfg_expect(12'h090, injected, "ERR_CE_COUNT against INJ_SINGLE_COUNT", 32'h0000_ffff);
+  final_sweep(lines);
 endtask
