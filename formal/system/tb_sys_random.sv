@@ -1,0 +1,84 @@
+// Random run of the system proof harness, with its assertions checked by the simulator.
+module tb_sys_random;
+  import lse_pkg::*;
+
+`ifndef SYS_MESH
+  `define SYS_MESH 1
+`endif
+`ifndef SYS_REQUESTERS
+  `define SYS_REQUESTERS 3
+`endif
+
+  localparam int unsigned Cycles = 20000;
+
+  logic            clk = 1'b0;
+  logic [1:0]      choose_request;
+  logic [1:0]      choose_line;
+  logic [1:0][2:0] choose_op;
+  logic [1:0][1:0] choose_store;
+  logic [1:0]      choose_answer;
+
+  lse_sys_formal #(
+      .Mesh      (`SYS_MESH),
+      .Requesters(`SYS_REQUESTERS)
+  ) u_harness (
+      .clk           (clk),
+      .choose_request(choose_request),
+      .choose_line   (choose_line),
+      .choose_op     (choose_op),
+      .choose_store  (choose_store),
+      .choose_answer (choose_answer)
+  );
+
+  always #5 clk = !clk;
+
+  // FREE CHOICES
+  always @(negedge clk) begin
+    choose_request <= 2'($urandom);
+    choose_line    <= 2'($urandom);
+    choose_op      <= 6'($urandom);
+    choose_store   <= 4'($urandom);
+    choose_answer  <= 2'($urandom);
+  end
+
+  // EVENTS
+  int unsigned cycle;
+  int unsigned completions;
+  int unsigned grants;
+  int unsigned moves;
+  int unsigned races;
+  int unsigned resent;
+  int unsigned answer_max;
+  int unsigned grant_max;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    completions += $countones(u_harness.request_completed);
+    grants += $countones(u_harness.grant_received & {2{u_harness.line_waits_grant != '0}});
+    moves += $countones(u_harness.moved);
+    races += $countones(u_harness.snoop_meets_writeback);
+    resent += $countones(u_harness.request_completed & u_harness.line_resent);
+    for (int c = 0; c < 2; c++) begin
+      for (int l = 0; l < 2; l++) begin
+        if (u_harness.answer_wait_q[c][l] > answer_max) answer_max = u_harness.answer_wait_q[c][l];
+        if (u_harness.grant_wait_q[c][l] > grant_max) grant_max = u_harness.grant_wait_q[c][l];
+      end
+    end
+  end
+
+  // RESULT
+  // Every cover of the proofs must be seen, or the run proves nothing.
+  initial begin
+    wait (cycle == Cycles);
+    $display("tb_sys_random: %0d completions, %0d grants, %0d cycles with a moved line,", completions,
+             grants, moves);
+    $display("tb_sys_random: %0d writebacks met by a snoop, %0d resent requests completed,", races,
+             resent);
+    $display("tb_sys_random: longest wait %0d cycles for an answer, %0d for a grant", answer_max,
+             grant_max);
+    if (completions == 0 || grants == 0 || moves == 0 || races == 0 || resent == 0)
+      $error("tb_sys_random: a cover was not reached");
+    $finish;
+  end
+
+endmodule
