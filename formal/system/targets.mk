@@ -1,0 +1,49 @@
+# Full-depth system proofs. The short runs in this folder belong to make formal.
+
+SYSTEM_BUILD := $(BUILD_DIR)/formal-system
+SYSTEM_PROOFS := $(sort $(wildcard formal/system/full/*.sby))
+SYSTEM_RESULTS := $(foreach p,$(SYSTEM_PROOFS),$(SYSTEM_BUILD)/$(notdir $(p:.sby=)).result)
+# Wall-clock limit of one full proof. The deepest runs were stopped by this
+# limit, which the notes give with each depth reached.
+SYSTEM_TIMEOUT ?= 3600
+
+.PHONY: formal-system
+
+formal-system: $(SYSTEM_RESULTS)
+	@mkdir -p $(BUILD_DIR)/logs
+	@{ printf '%-24s %-16s %-26s %7s  %s\n' proof engine depth time verdict; \
+	  cat $(SYSTEM_RESULTS); \
+	  passed=$$(grep -c ' PASS$$' $(SYSTEM_RESULTS) /dev/null | awk -F: '{ n += $$2 } END { print n }'); \
+	  total=$$(echo $(SYSTEM_RESULTS) | wc -w); \
+	  echo "$$passed passed, $$((total - passed)) failed"; } | tee $(BUILD_DIR)/logs/formal-system.log
+	@! grep -qv ' PASS$$' $(SYSTEM_RESULTS)
+
+$(SYSTEM_BUILD)/%.result: formal-force
+	@mkdir -p $(SYSTEM_BUILD)
+	@formal/prove.sh $(filter %/$*.sby,$(SYSTEM_PROOFS)) $(SYSTEM_BUILD)/$* $(SYSTEM_TIMEOUT) > $@
+
+# RANDOM RUNS OF THE HARNESS
+# The proof harness in the simulator for 20,000 cycles, with and without the
+# mesh. The assertions are the proofs' own and the covers must be seen.
+# sim-system-grant-queue runs the harness with a grant queue of 2 and fails
+# (see formal/FINDINGS.rst), so it is not part of sim-system.
+SYSTEM_SIM_SOURCES = $(shell awk '/^lse_pkg|^lse_fifo|^lse_credit|^lse_arb|^lse_reset|^lse_secded|^lse_ras|^lse_cfg/ { print "rtl/common/" $$0; next } \
+	/^lse_hn_/ { print "rtl/hn/" $$0; next } /^lse_xp|^lse_mesh/ { print "rtl/xp/" $$0; next } { print "formal/system/" $$0 }' formal/system/sys_files.f) \
+	formal/system/lse_sys_formal.sv formal/system/tb_sys_random.sv
+
+.PHONY: sim-system sim-system-grant-queue
+
+sim-system:
+	@mkdir -p $(SYSTEM_BUILD)
+	@for mesh in 0 1; do \
+	  echo "tb_sys_random mesh $$mesh"; \
+	  $(call sim_run,+define+SYS_MESH=$$mesh $(SYSTEM_SIM_SOURCES),tb_sys_random,1) \
+	    > $(SYSTEM_BUILD)/sim_mesh$$mesh.log 2>&1 || { tail -20 $(SYSTEM_BUILD)/sim_mesh$$mesh.log; exit 1; }; \
+	  grep '^tb_sys_random' $(SYSTEM_BUILD)/sim_mesh$$mesh.log; \
+	done
+
+sim-system-grant-queue:
+	@mkdir -p $(SYSTEM_BUILD)
+	@$(call sim_run,+define+SYS_MESH=0 +define+SYS_REQUESTERS=2 $(SYSTEM_SIM_SOURCES),tb_sys_random,3) \
+	  > $(SYSTEM_BUILD)/sim_grant_queue.log 2>&1; status=$$?; \
+	  grep -m 3 'a_grant_bound\|^tb_sys_random' $(SYSTEM_BUILD)/sim_grant_queue.log; exit $$status
