@@ -45,5 +45,6 @@ sim-system:
 sim-system-grant-queue:
 	@mkdir -p $(SYSTEM_BUILD)
 	@$(call sim_run,+define+SYS_MESH=0 +define+SYS_REQUESTERS=2 $(SYSTEM_SIM_SOURCES),tb_sys_random,3) \
-	  > $(SYSTEM_BUILD)/sim_grant_queue.log 2>&1; status=$$?; \
-	  grep -m 3 'a_grant_bound\|^tb_sys_random' $(SYSTEM_BUILD)/sim_grant_queue.log; exit $$status
+	  > $(SYSTEM_BUILD)/sim_grant_queue.log 2>&1 && status=0 || status=$$?; \
+	  grep -m 1 'a_grant_bound' $(SYSTEM_BUILD)/sim_grant_queue.log || true; \
+	  grep '^tb_sys_random' $(SYSTEM_BUILD)/sim_grant_queue.log || true; exit $$status
