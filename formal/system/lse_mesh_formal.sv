@@ -215,7 +215,7 @@ module lse_mesh_formal #(
     logic [Devices-1:0] port = '0;
     if (32'(target.x) < Dim && 32'(target.y) < Dim
         && DevPresent[32'(target.y) * Dim + 32'(target.x)][target.port])
-      port[(32'(target.y) * Dim + 32'(target.x)) * 4 + 32'(target.port)] = 1'b1;
+      port[(32'(target.y)*Dim+32'(target.x))*4+32'(target.port)] = 1'b1;
     return port;
   endfunction
 
@@ -318,8 +318,7 @@ module lse_mesh_formal #(
         assume (!(first_enters[d] && first_seen_q));
         assume (!(second_enters[d] && (second_seen_q || !first_seen_q)));
         assume (!(second_enters[d] && 32'(first_source_q) != d));
-        assume (!(second_enters[d]
-            && in_flit[d][TgtLsb+:NodeIdWidth] != first_target_q));
+        assume (!(second_enters[d] && in_flit[d][TgtLsb+:NodeIdWidth] != first_target_q));
       end
     end
   end
@@ -332,8 +331,9 @@ module lse_mesh_formal #(
   // Unmarked flits carry only a target and an age, every other field zero.
   // The crosspoints route on the target and arbitrate on the age, so this
   // keeps every route and conflict and leaves the solver far fewer bits.
-  localparam logic [Width-1:0] BackgroundBits =
-      {1'b0, {AgeWidth{1'b1}}, {QosWidth{1'b0}}, {NodeIdWidth{1'b1}}, TgtLsb'(0)};
+  localparam logic [Width-1:0] BackgroundBits = {
+    1'b0, {AgeWidth{1'b1}}, {QosWidth{1'b0}}, {NodeIdWidth{1'b1}}, TgtLsb'(0)
+  };
 
   for (genvar d = 0; d < Devices; d++) begin : g_background
     always_comb begin
@@ -354,7 +354,8 @@ module lse_mesh_formal #(
         a_second_after_entry : assert (!second_leaves[d] || second_seen_q);
         a_second_once : assert (!second_leaves[d] || !second_done_q);
         a_second_target : assert (!second_leaves[d] || first_port_q[d]);
-        a_second_unchanged : assert (!second_leaves[d] || without_age(out_flit[d]) == second_flit_q);
+        a_second_unchanged :
+        assert (!second_leaves[d] || without_age(out_flit[d]) == second_flit_q);
         a_second_in_order : assert (!second_leaves[d] || first_done_q);
       end
     end
@@ -366,7 +367,8 @@ module lse_mesh_formal #(
   if (Check == CheckDelivery) begin : g_delivery
     always_comb begin
       if (rst_n) begin
-        a_first_delivered : assert (!(first_seen_q && !first_done_q && first_port_q != '0
+        a_first_delivered :
+        assert (!(first_seen_q && !first_done_q && first_port_q != '0
             && 32'(first_wait_q) >= DeliveryBound));
       end
     end
@@ -376,8 +378,7 @@ module lse_mesh_formal #(
   // The tracking proofs constrain the devices, so these covers show that
   // tracked flits do cross the mesh.
   logic first_far;
-  assign first_far = first_source_q[DeviceWidth-1:2] == 2'd0
-      && first_port_q[Devices-1:12] != '0;
+  assign first_far = first_source_q[DeviceWidth-1:2] == 2'd0 && first_port_q[Devices-1:12] != '0;
 
   logic [Devices-1:0] first_aged_leaves;
 

@@ -20,8 +20,8 @@ module lse_ram_1r1w #(
   localparam int unsigned KeptLsb = (Width == SlotWidth) ? CutBits : 0;
   localparam int unsigned KeptWidth = Width - KeptLsb;
 
-  logic [Words-1:0][KeptWidth-1:0] memory_q = '0;
-  logic [KeptWidth-1:0]             rd_data_q = '0;
+  logic [    Words-1:0][KeptWidth-1:0] memory_q = '0;
+  logic [KeptWidth-1:0]                rd_data_q = '0;
 
   always_ff @(posedge clk) begin
     if (wr_en) memory_q[wr_addr] <= wr_data[Width-1:KeptLsb];

@@ -25,7 +25,7 @@ module lse_ram_sp #(
 
   end else begin : g_flops
     logic [Words-1:0][Width-1:0] memory_q = '0;
-    logic [      Width-1:0]      rdata_q = '0;
+    logic [Width-1:0]            rdata_q = '0;
 
     always_ff @(posedge clk) begin
       if (en) begin

@@ -162,18 +162,18 @@ module lse_sys_cluster #(
   end
 
   // LINE RECORDS
-  logic [Lines-1:0][    2:0] state_q;
-  logic [Lines-1:0]          busy_q;
-  logic [Lines-1:0][    2:0] op_q;
-  logic [Lines-1:0]          waits_grant_q;
-  logic [Lines-1:0]          resent_q;
-  logic [Lines-1:0][    1:0] beats_q;
-  logic [Lines-1:0]          ack_owed_q;
+  logic     [Lines-1:0][2:0] state_q;
+  logic     [Lines-1:0]      busy_q;
+  logic     [Lines-1:0][2:0] op_q;
+  logic     [Lines-1:0]      waits_grant_q;
+  logic     [Lines-1:0]      resent_q;
+  logic     [Lines-1:0][1:0] beats_q;
+  logic     [Lines-1:0]      ack_owed_q;
   node_id_t [Lines-1:0]      ack_target_q;
-  dbid_t [Lines-1:0]         ack_dbid_q;
-  logic [Lines-1:0]          copyback_owed_q;
-  dbid_t [Lines-1:0]         copyback_dbid_q;
-  logic [            1:0]    grants_q;
+  dbid_t    [Lines-1:0]      ack_dbid_q;
+  logic     [Lines-1:0]      copyback_owed_q;
+  dbid_t    [Lines-1:0]      copyback_dbid_q;
+  logic     [      1:0]      grants_q;
 
   // SNOOP RECORD
   logic                      snoop_valid_q;
@@ -195,7 +195,7 @@ module lse_sys_cluster #(
   logic                      resend_line;
   logic                      req_send;
   logic                      req_line;
-  logic [                2:0] req_op;
+  logic     [      2:0]      req_op;
 
   always_comb begin
     resend = 1'b0;
@@ -209,8 +209,8 @@ module lse_sys_cluster #(
     req_line = resend ? resend_line : choose_line;
     req_op = resend ? op_q[req_line] : choose_op;
     req_send = req_credits_q != '0 && (resend || (choose_request && !busy_q[choose_line]
-        && op_legal(choose_op, state_q[choose_line])
-        && !(snoop_valid_q && snoop_line_q == choose_line)));
+        && op_legal(choose_op, state_q[choose_line]) &&
+        !(snoop_valid_q && snoop_line_q == choose_line)));
   end
 
   always_comb begin
@@ -318,12 +318,12 @@ module lse_sys_cluster #(
       flit.tgt_id = HomeId;
       flit.txn_id = snoop_txn_q;
       flit.opcode = DAT_SNP_RESP_DATA;
-      flit.resp = snoop_resp_q;
+      flit.resp   = snoop_resp_q;
     end else begin
       flit.tgt_id = HomeId;
       flit.txn_id = txn_id_t'(copyback_dbid_q[dat_copyback_line]);
       flit.opcode = DAT_COPY_BACK_WR_DATA;
-      flit.resp = dat_lock_q ? dat_lock_resp_q : state_resp(state_q[dat_copyback_line]);
+      flit.resp   = dat_lock_q ? dat_lock_resp_q : state_resp(state_q[dat_copyback_line]);
     end
     flit.hdr_par = dat_hdr_parity(flit);
     cl_xp_dat.valid = dat_credits_q != '0 && dat_pending;
@@ -349,13 +349,13 @@ module lse_sys_cluster #(
   // a writeback outstanding goes to I and returns dirty data without
   // forwarding. A forwarding snoop sends CompData to the requester before the
   // SnpRespFwded.
-  snp_flit_t snoop_in;
-  logic      snoop_in_line;
-  logic [2:0] snoop_in_state;
-  logic      snoop_in_wb;
-  logic      snoop_in_fwd;
-  logic      snoop_in_invalidates;
-  logic      snoop_in_keeps;
+  snp_flit_t       snoop_in;
+  logic            snoop_in_line;
+  logic      [2:0] snoop_in_state;
+  logic            snoop_in_wb;
+  logic            snoop_in_fwd;
+  logic            snoop_in_invalidates;
+  logic            snoop_in_keeps;
 
   assign snoop_in = xp_cl_snp.flit;
   assign snoop_in_line = line_of(snoop_in.addr);
@@ -369,11 +369,11 @@ module lse_sys_cluster #(
   assign snoop_in_keeps = snoop_in.opcode inside {SNP_ONCE, SNP_ONCE_FWD, SNP_STASH_UNIQUE,
       SNP_STASH_SHARED};
 
-  logic [2:0] snoop_next_state;
-  resp_e      snoop_answer;
-  resp_e      snoop_fwd_answer;
-  logic       snoop_with_data;
-  logic       snoop_forwards;
+  logic  [2:0] snoop_next_state;
+  resp_e       snoop_answer;
+  resp_e       snoop_fwd_answer;
+  logic        snoop_with_data;
+  logic        snoop_forwards;
 
   always_comb begin
     snoop_next_state = snoop_in_state;
@@ -389,7 +389,7 @@ module lse_sys_cluster #(
       snoop_answer = is_dirty(snoop_in_state) ? RESP_I_PD : RESP_I;
     end else if (snoop_in.opcode == SNP_UNIQUE_FWD) begin
       snoop_next_state = StateI;
-      snoop_forwards = 1'b1;
+      snoop_forwards   = 1'b1;
       snoop_fwd_answer = is_dirty(snoop_in_state) ? RESP_UD_PD : RESP_UC;
     end else if (snoop_in_fwd) begin
       snoop_next_state = is_dirty(snoop_in_state) ? StateSD : StateSC;
@@ -401,8 +401,9 @@ module lse_sys_cluster #(
       snoop_next_state = (snoop_in_state == StateUD) ? StateUC :
           (snoop_in_state == StateSD) ? StateSC : snoop_in_state;
       snoop_with_data = is_dirty(snoop_in_state);
-      snoop_answer = resp_e'({is_dirty(snoop_in_state), state_resp(snoop_next_state) == RESP_UC ?
-          2'b10 : 2'b01});
+      snoop_answer = resp_e'({
+        is_dirty(snoop_in_state), state_resp(snoop_next_state) == RESP_UC ? 2'b10 : 2'b01
+      });
     end else if (!snoop_in_keeps) begin
       snoop_next_state = is_dirty(snoop_in_state) ? StateSD : StateSC;
       snoop_answer = is_dirty(snoop_in_state) ? RESP_SD : RESP_SC;

@@ -50,7 +50,7 @@ module lse_sys_direct_chan #(
   // Each target takes one flit per cycle while it has a credit. Senders take
   // turns by a counter that rotates every cycle, so none waits long.
   always_comb begin
-    picks = '0;
+    picks  = '0;
     leaves = '0;
     for (int t = 0; t < Nodes; t++) begin
       logic done;

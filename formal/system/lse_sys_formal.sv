@@ -53,38 +53,38 @@ module lse_sys_formal #(
   // 2 the slice and 3 the memory port.
   localparam int unsigned Nodes = 4;
 
-  req_chan_t [Nodes-1:0] node_req;
-  logic      [Nodes-1:0] node_req_crd_in;
-  req_chan_t [Nodes-1:0] net_req;
-  logic      [Nodes-1:0] net_req_crd_in;
-  rsp_chan_t [Nodes-1:0] node_rsp;
-  logic      [Nodes-1:0] node_rsp_crd_in;
-  rsp_chan_t [Nodes-1:0] net_rsp;
-  logic      [Nodes-1:0] net_rsp_crd_in;
-  snp_chan_t [Nodes-1:0] node_snp;
-  logic      [Nodes-1:0] node_snp_crd_in;
-  snp_chan_t [Nodes-1:0] net_snp;
-  logic      [Nodes-1:0] net_snp_crd_in;
-  dat_chan_t [Nodes-1:0] node_dat;
-  logic      [Nodes-1:0] node_dat_crd_in;
-  dat_chan_t [Nodes-1:0] net_dat;
-  logic      [Nodes-1:0] net_dat_crd_in;
+  req_chan_t [   Nodes-1:0]                 node_req;
+  logic      [   Nodes-1:0]                 node_req_crd_in;
+  req_chan_t [   Nodes-1:0]                 net_req;
+  logic      [   Nodes-1:0]                 net_req_crd_in;
+  rsp_chan_t [   Nodes-1:0]                 node_rsp;
+  logic      [   Nodes-1:0]                 node_rsp_crd_in;
+  rsp_chan_t [   Nodes-1:0]                 net_rsp;
+  logic      [   Nodes-1:0]                 net_rsp_crd_in;
+  snp_chan_t [   Nodes-1:0]                 node_snp;
+  logic      [   Nodes-1:0]                 node_snp_crd_in;
+  snp_chan_t [   Nodes-1:0]                 net_snp;
+  logic      [   Nodes-1:0]                 net_snp_crd_in;
+  dat_chan_t [   Nodes-1:0]                 node_dat;
+  logic      [   Nodes-1:0]                 node_dat_crd_in;
+  dat_chan_t [   Nodes-1:0]                 net_dat;
+  logic      [   Nodes-1:0]                 net_dat_crd_in;
 
   // node_X: what a node sends, with the credits the network returns for it
   // (node_X_crd_in). net_X: what the network delivers to a node, with the
   // credits the node returns (net_X_crd_in).
 
   // CLUSTERS
-  logic [Clusters-1:0][Lines-1:0][2:0] line_state;
-  logic [Clusters-1:0][Lines-1:0]      line_busy;
-  logic [Clusters-1:0][Lines-1:0]      line_waits_grant;
-  logic [Clusters-1:0][Lines-1:0]      line_resent;
-  logic [Clusters-1:0][Lines-1:0]      request_sent;
-  logic [Clusters-1:0][Lines-1:0]      request_answered;
-  logic [Clusters-1:0][Lines-1:0]      request_completed;
-  logic [Clusters-1:0]                 grant_received;
-  logic [Clusters-1:0]                 snoop_meets_writeback;
-  logic [Clusters-1:0]                 cluster_error;
+  logic      [Clusters-1:0][Lines-1:0][2:0] line_state;
+  logic      [Clusters-1:0][Lines-1:0]      line_busy;
+  logic      [Clusters-1:0][Lines-1:0]      line_waits_grant;
+  logic      [Clusters-1:0][Lines-1:0]      line_resent;
+  logic      [Clusters-1:0][Lines-1:0]      request_sent;
+  logic      [Clusters-1:0][Lines-1:0]      request_answered;
+  logic      [Clusters-1:0][Lines-1:0]      request_completed;
+  logic      [Clusters-1:0]                 grant_received;
+  logic      [Clusters-1:0]                 snoop_meets_writeback;
+  logic      [Clusters-1:0]                 cluster_error;
 
   for (genvar c = 0; c < Clusters; c++) begin : g_cluster
     lse_sys_cluster #(
@@ -131,10 +131,10 @@ module lse_sys_formal #(
   // HOME SLICE
   // Configuration stays at its reset values, so no error is injected, no
   // limit is changed and the scrubber is off. No cluster is isolated.
-  cfg_rsp_t               slice_cfg;
-  ras_irq_t               slice_irq;
-  logic                   slice_ready;
-  logic    [Clusters-1:0] slice_purge_busy;
+  cfg_rsp_t                slice_cfg;
+  ras_irq_t                slice_irq;
+  logic                    slice_ready;
+  logic     [Clusters-1:0] slice_purge_busy;
 
   lse_hn_slice #(
       .NodeId        (SliceId),
@@ -262,11 +262,11 @@ module lse_sys_formal #(
   localparam int unsigned SfWaysUsed = SfWays;
   localparam int unsigned VecWordWidth = Clusters + 1 + 2;
 
-  logic       [3:0]                                   lookup_valid_q;
-  line_addr_t [3:0]                                   lookup_line_q;
-  logic       [SfWaysUsed-1:0]                        sf_hit;
-  logic       [SfWaysUsed-1:0][VecWordWidth-1:0]      sf_vec_word;
-  logic       [Clusters-1:0]                          sf_present;
+  logic       [           3:0]                   lookup_valid_q;
+  line_addr_t [           3:0]                   lookup_line_q;
+  logic       [SfWaysUsed-1:0]                   sf_hit;
+  logic       [SfWaysUsed-1:0][VecWordWidth-1:0] sf_vec_word;
+  logic       [  Clusters-1:0]                   sf_present;
 
   assign sf_hit = u_slice.u_pipe.sf_res_hit;
   assign sf_vec_word = u_slice.u_pipe.sf_res_vec_word;
@@ -298,8 +298,8 @@ module lse_sys_formal #(
 
   always_comb begin
     for (int l = 0; l < Lines; l++) begin
-      unique_bad[l] = (is_unique(line_state[0][l]) && line_state[1][l] != StateI)
-          || (is_unique(line_state[1][l]) && line_state[0][l] != StateI);
+      unique_bad[l] = (is_unique(line_state[0][l]) && line_state[1][l] != StateI) ||
+          (is_unique(line_state[1][l]) && line_state[0][l] != StateI);
       filter_bad[l] = 1'b0;
       if (lookup_valid_q[3] && lookup_line_q[3] == LineAddrs[l]) begin
         for (int c = 0; c < Clusters; c++) begin
@@ -382,8 +382,8 @@ module lse_sys_formal #(
 
   always_comb begin
     for (int l = 0; l < Lines; l++) begin
-      moved[l] = (held_by_0_q[l] && line_state[0][l] == StateI && is_unique(line_state[1][l]))
-          || (held_by_1_q[l] && line_state[1][l] == StateI && is_unique(line_state[0][l]));
+      moved[l] = (held_by_0_q[l] && line_state[0][l] == StateI && is_unique(line_state[1][l])) ||
+          (held_by_1_q[l] && line_state[1][l] == StateI && is_unique(line_state[0][l]));
     end
   end
 

@@ -30,19 +30,19 @@ module lse_sys_memory #(
   // SLOTS
   // A request holds a slot from its arrival until its answer is sent in full
   // (a read) or both data beats have arrived (a write).
-  logic     [Slots-1:0]                valid_q;
-  logic     [Slots-1:0]                write_q;
-  logic     [Slots-1:0]                answered_q;  // CompDBIDResp sent
-  logic     [Slots-1:0][          1:0] beats_q;  // CompData sent or write data taken
-  node_id_t [Slots-1:0]                source_q;
-  txn_id_t  [Slots-1:0]                txn_q;
-  qos_t     [Slots-1:0]                qos_q;
-  logic     [Slots-1:0][WaitWidth-1:0] wait_q;
+  logic     [      Slots-1:0]                valid_q;
+  logic     [      Slots-1:0]                write_q;
+  logic     [      Slots-1:0]                answered_q;  // CompDBIDResp sent
+  logic     [      Slots-1:0][          1:0] beats_q;  // CompData sent or write data taken
+  node_id_t [      Slots-1:0]                source_q;
+  txn_id_t  [      Slots-1:0]                txn_q;
+  qos_t     [      Slots-1:0]                qos_q;
+  logic     [      Slots-1:0][WaitWidth-1:0] wait_q;
 
   // REQUEST CREDITS, one per free slot
-  logic [CreditWidth-1:0] req_owed_q;
-  logic [  SlotWidth-1:0] free_slot;
-  logic                   slot_freed;
+  logic     [CreditWidth-1:0]                req_owed_q;
+  logic     [  SlotWidth-1:0]                free_slot;
+  logic                                      slot_freed;
 
   assign mem_xp_req_crd = req_owed_q != '0;
 
@@ -83,10 +83,10 @@ module lse_sys_memory #(
   // ANSWERS
   // A slot may answer from the cycle after its request arrived and must once
   // it has waited the bound. Reads send beat 0, then beat 1.
-  logic [Slots-1:0] read_ready;
-  logic [Slots-1:0] write_ready;
-  logic             read_send;
-  logic             write_send;
+  logic [    Slots-1:0] read_ready;
+  logic [    Slots-1:0] write_ready;
+  logic                 read_send;
+  logic                 write_send;
   logic [SlotWidth-1:0] read_slot;
   logic [SlotWidth-1:0] write_slot;
 

@@ -70,8 +70,8 @@ module tb_sys_random;
   // Every cover of the proofs must be seen, or the run proves nothing.
   initial begin
     wait (cycle == Cycles);
-    $display("tb_sys_random: %0d completions, %0d grants, %0d line-cycles after a move,", completions,
-             grants, moves);
+    $display("tb_sys_random: %0d completions, %0d grants, %0d line-cycles after a move,",
+             completions, grants, moves);
     $display("tb_sys_random: %0d writebacks met by a snoop, %0d resent requests completed,", races,
              resent);
     $display("tb_sys_random: longest wait %0d cycles for an answer, %0d for a grant", answer_max,
