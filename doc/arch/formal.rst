@@ -369,8 +369,8 @@ this testbench takes several minutes.
 Home slice
 ~~~~~~~~~~
 
-The slice properties are checked in simulation only (see Not covered for the
-proof attempt). ``lse_hn_slice_sva`` is bound into every ``lse_hn_slice``
+The slice properties are checked in simulation only (see System proofs for
+the proof attempts). ``lse_hn_slice_sva`` is bound into every ``lse_hn_slice``
 through ``formal/sva/hn_sva.f`` and watches the slice's own ports. From what
 crosses them it keeps a reference state:
 
@@ -733,6 +733,248 @@ states. The model takes these latencies from the slice and does not hold the
 tracker's one pass request per entry or the hit queue room that replays the
 ALU pass.
 
+System proofs
+~~~~~~~~~~~~~
+
+The system proofs put the home protocol under SymbiYosys on the real RTL. The
+harness ``lse_sys_formal`` joins two abstract clusters, one home slice and an
+abstract memory port through the 2x2 mesh of real crosspoints
+(``lse_sys_mesh_net``), or through a direct network of one register per sender
+and channel (``lse_sys_direct_net``, parameter ``Mesh`` 0), which checks the
+slice at its own ports. A second harness, ``lse_mesh_formal``, proves the mesh
+alone. Everything lives in ``formal/system``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - node
+     - place on the mesh
+     - node ID
+   * - cluster 0
+     - XP (0, 0), port 0
+     - 0x00
+   * - home slice
+     - XP (0, 0), port 1
+     - 0x02
+   * - cluster 1
+     - XP (1, 0), port 0
+     - 0x20
+   * - memory port
+     - XP (1, 0), port 1
+     - 0x22
+
+The slice is ``lse_hn_slice`` with 2 clusters, 4 tracker entries, 4 cache
+sets, 4 filter sets, one memory port and one slice. The ways of the system
+cache and the filter (16 each) are package constants and not parameters, so
+they stay at 16. ``Requesters``, the depth of the grant queues, is 3 (see
+formal/FINDINGS.rst for 2). The two lines are 0x1000 and 0x1040.
+
+Abstractions and assumptions:
+
+- The RAM wrappers are replaced in the file list by proof models
+  (``lse_ram_sp_formal.sv``, ``lse_ram_1r1w_formal.sv``): flop arrays that start
+  at zero, which is invalid for every tag and filter word. The system cache
+  data array (words of 584 bits) is not kept and reads as zero, a valid code
+  word of zero data. The slot data RAMs keep poison and the flag bit and read
+  zero data.
+- Clusters and the memory port send zero data, so every line holds zero. No
+  property reads data.
+- Configuration is held at its reset values (the configuration request input
+  is tied to zero), so no error is injected, no limit is changed and the
+  scrubber is off. No cluster is isolated and ``noc_ready`` is high.
+- Reset is asserted in the first cycle only.
+
+Abstract cluster (``lse_sys_cluster``). Each cluster holds two lines in I, UC,
+UD, SC or SD and keeps the rules of the Home protocol rules for requesters.
+Free inputs choose when to send, which line and which request, and when a
+store makes UC dirty. A request is sent only when it is legal for the line's
+state and nothing is outstanding on the line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - from
+   * - ReadShared
+     - I
+   * - ReadUnique
+     - I, SC
+   * - CleanUnique
+     - SC, SD
+   * - WriteBackFull
+     - UD, SD
+   * - WriteEvictFull
+     - UC
+   * - Evict
+     - UC, SC
+
+The cluster takes one snoop at a time (one SNP credit) and answers from its
+state on arrival. A line with a writeback outstanding goes to I, returns dirty
+data with SnpRespData I_PD and never forwards. SnpSharedFwd and SnpUniqueFwd
+forward CompData to the requester (SC, or UC and UD_PD) and then send
+SnpRespFwded. Other invalidating snoops return dirty data or SnpResp I, and
+sharing snoops leave SC or SD. A RetryAck parks the request until a
+PCrdGrant is held, and the request then goes again with ``allow_retry``
+clear. CompAck goes to ``home_nid`` with the DBID of the completion. The
+cluster flags a protocol error for any message the rules do not allow in its
+state: a completion with nothing outstanding, a second completion, a Comp for
+a CleanUnique whose line was invalidated, a third CompData beat, a RetryAck
+after the answer, or a second snoop.
+
+Abstract memory port (``lse_sys_memory``). Two request slots, granted as REQ
+credits. A ReadNoSnp is answered with two CompData beats, a WriteNoSnp with
+CompDBIDResp, then the port takes the two data beats with that DBID. An
+answer may go from the cycle after the request arrived and must go once the
+slot has waited 4 cycles (``MemoryBound``), as soon as a send credit is held
+and no lower slot is sending.
+
+Properties. They are immediate assertions in the harness:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``a_unique_alone``
+     - (a) a cluster that holds a line in UC or UD is its only holder
+   * - ``a_filter_covers``
+     - (b) the presence vector read by a pass for one of the two lines
+       includes every cluster that holds it, taken four cycles after the
+       pass issues as in the slice's simulation checker
+   * - ``a_answer_once``
+     - (c) no cluster, memory or direct network protocol error, so every
+       request gets exactly one answer (completion or RetryAck)
+   * - ``a_answer_bound``
+     - (c) a request is answered within 128 cycles of being sent
+   * - ``a_grant_bound``
+     - (d) a retried request gets its PCrdGrant within 128 cycles of the
+       RetryAck
+
+The two bounds are ours, not the specification's. In the runs of ``make
+sim-system`` the longest waits were 89 and 58 cycles. A resent request is
+timed from its resend.
+
+Covers. ``c_request_completes``, ``c_line_moves`` (a cluster that held the
+line is in I and the other holds it unique), ``c_writeback_meets_snoop`` (a
+snoop reaches a cluster whose writeback of the line is outstanding),
+``c_retry_granted`` and ``c_resent_completes`` (a resent request completes).
+
+Mesh (``lse_mesh_formal``). The 2x2 mesh of the small build with the
+small build's device ports present. One channel is driven (RSP), the others
+are idle. Every present device sends only with a credit, starts with none and
+receives into 4 places, freeing and granting at will (at once for the delivery
+check). As in the crosspoint proofs, bits 0 and 1 of ``txn_id`` mark one
+flit and then a second one from the same device to the same target. Marked
+flits are free in every bit. Unmarked flits carry only a target and an age
+and zero in every other field, which keeps every route and every conflict.
+The harness checks that a marked flit leaves only after it entered, at most once, only at the device port its ``tgt_id`` names (never
+for an absent or outside target), unchanged but for its age, and that the
+second leaves only after the first. ``a_first_delivered`` checks that a
+deliverable first flit leaves within 16 cycles when every receiver is live.
+Covers show a marked flit leaving, crossing from XP (0, 0) to XP (1, 1), the
+second following the first, and a flit leaving with a raised age.
+
+Random runs. ``make sim-system`` runs the harness in the simulator for
+20,000 cycles with free choices from seed 1, with the direct network and with
+the mesh, with the proofs' own assertions. It fails unless every cover is
+seen.
+
+Results. Measured on the shared 8-core host with a load average of about
+32, so the times are upper bounds. Mesh times are whole runs, and slice
+times are the prover's own. Reading and preparing the slice took a further
+10 to 30 minutes per run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - engine
+     - result
+     - time
+   * - ``mesh_rsp_reach`` (cover)
+     - smtbmc yices
+     - every cover reached, the last (a flit from XP (0, 0) at XP (1, 1)) at
+       step 9
+     - 181 s (105 s of CPU)
+   * - ``mesh_rsp_tracking`` (bmc)
+     - smtbmc yices
+     - bounded to depth 7
+     - 155 s (72 s of CPU)
+   * - mesh tracking, free background
+     - abc pdr
+     - undecided, frame 7 after 5 minutes
+     - stopped
+   * - mesh tracking, free background
+     - abc bmc3
+     - step 8 in 138 s, step 9 unfinished
+     - stopped
+   * - mesh tracking
+     - smtbmc bitwuzla
+     - step 4 in 104 s
+     - stopped
+   * - mesh tracking, depth 8
+     - smtbmc yices
+     - step 7 unfinished after 3 minutes
+     - stopped
+   * - ``sys_direct_props``, (a) to (d)
+     - abc bmc3
+     - no failure through step 22, step 23 unfinished
+     - 318 s, stopped
+   * - ``sys_direct_covers``
+     - smtbmc yices
+     - no cover reached in 21 steps, step 22 unfinished
+     - 414 s, stopped
+   * - ``sys_mesh_props``, (a) to (d), zero start
+     - abc bmc3
+     - no failure through step 25
+     - 222 s, stopped
+   * - ``sys_mesh_covers``, zero start
+     - smtbmc yices
+     - no cover reached through step 29, step 30 unfinished
+     - 2,350 s, stopped
+   * - direct links, (a) to (d), on the AIG of ``sys_direct_props``
+     - abc pdr
+     - undecided, frame 10
+     - 840 s, its own limit
+
+"Zero start" adds ``setundef -init -zero`` after reading, so every register
+without a reset starts at zero instead of at any value. The data registers
+then hold constants. At step 22 abc bmc3 needed 28,220 variables on the mesh
+with a zero start, against 625,440 on direct links without it. This is an
+assumption about the power-up state, and a fault that reads such a
+register before writing it would be missed. The mesh proofs use it too, where
+it made no difference to the run time. smtbmc bitwuzla was not run on the
+slice, because it was slower than yices on the mesh alone.
+
+What the depths mean. In the random runs the first request completed after 38
+to 47 cycles, the first grant came after 49 to 60, and every cover of the
+system proofs had been seen by cycle 74 to 124. The cover search on direct
+links shows that no request can complete within 21 cycles of reset. Each step
+of the slice proofs took about twice as long as the one before, so the 40 to
+120 steps needed for the covers are out of reach, on the mesh and on direct
+links alike.
+
+Missed:
+
+- Properties (a) to (d) of the home protocol are not proved, on the 2x2 mesh
+  or at the slice's ports. The bounded runs above end before any request
+  completes, so they do not count. The runs are kept in ``formal/system/full``
+  and fail by time-out in ``make formal-system``.
+- Mesh delivery within 16 cycles (``mesh_rsp_delivery``) is not proved. The
+  bound needs more than 16 steps and tracking stops at 7.
+- Mesh tracking is bounded to depth 7. A flit through one crosspoint leaves at
+  step 5, so the bound covers flits that cross one crosspoint, and not those
+  that cross three (step 9 on). ``mesh_rsp_tracking_deep`` runs it to depth
+  12 in ``make formal-system``.
+- Only RSP is run on the mesh. Data, the configuration ring and isolation are
+  not part of these proofs.
+
+CI. ``make formal`` runs ``mesh_rsp_reach`` and ``mesh_rsp_tracking`` from
+this folder, about 3 minutes of CPU in all. No system proof runs in CI,
+since reading the slice alone takes longer than the folder's share. ``make
+formal-system`` runs ``formal/system/full`` with a limit of an hour per
+proof, and ``make sim-system`` runs the harness in the simulator.
+
 Not covered
 ~~~~~~~~~~~
 
@@ -746,13 +988,7 @@ Not covered
 - Progress assumes receivers that free and grant at once. With slower
   receivers a flit can wait as long as its receiver holds its credits, which
   is the expected behaviour.
-- The mesh, the configuration ring and any unit above the crosspoint are not
-  proved here.
-- The slice properties are not proved. We ran bounded model checking of one
-  slice at its smallest sizes (4 tracker entries, 4 cache and 4 filter sets, two
-  clusters and two lines, with abstract requesters and memory, and the cache
-  data array cut and read as zero). Once the first requests reach the
-  pipeline, near step 17, each step took about twice as long as the one
-  before, and after 12 minutes at step 21 no request had completed. A proof
-  deep enough for a line to change hands does not fit in the time limit, so
-  none is in ``formal/``. The 2x2 mesh with a slice was not tried.
+- The configuration ring and the units above the crosspoint are not proved
+  here. The mesh has the bounded RSP proofs of System proofs.
+- The slice properties are not proved. System proofs gives the harness, the
+  depths reached and why they do not count.
