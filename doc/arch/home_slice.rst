@@ -24,8 +24,15 @@ before it is asked for.
      - QoS class counts, admission, grant queues, RetryAck and PCrdGrant
    * - ``lse_hn_cam``
      - line and victim CAM, tail bits and next pointers of the wait chains
-   * - ``lse_hn_pipe``, ``lse_hn_decide``
-     - pass arbiter, arrays, decision, victim check, hit data queue
+   * - ``lse_hn_pipe``
+     - pass arbiter (``lse_hn_pipe_issue``), arrays, data side
+       (``lse_hn_pipe_data``)
+   * - ``lse_hn_pipe_decide``, ``lse_hn_decide``
+     - decision at L+4, walker and rebuild passes, array write-back and victim
+       check (``lse_hn_pipe_wb``)
+   * - ``lse_hn_pipe_victim``
+     - cache and filter pseudo-LRU, way partitions and exclusive monitor
+       (``lse_hn_pipe_excl``)
    * - ``lse_hn_snoop``
      - SNP issue, response collection, forward ordering
    * - ``lse_hn_data``
