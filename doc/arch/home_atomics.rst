@@ -187,8 +187,15 @@ is replayed. Passes of one line never overlap, so atomics to one line run in
 the order the tracker accepted them, and atomics to different lines run in
 parallel, up to eight with an operand entry each.
 
-A LOST filter way is not searched for an atomic: its first pass does not
-start the broadcast invalidation that reads and writes do.
+An atomic that misses every good way of a set with a LOST way, or meets the
+pending way of its own line, starts the broadcast of the LOST ways (home
+slice notes, LOST ways) on its first pass. That pass still reserves the
+operand entry and sends DBIDResp, and it is replayed while no operand entry
+is free. The requester is snooped too. At the completion pass dirty data
+from a cluster is the old value and frees the LOST way, as for the other
+requests. Without dirty data the atomic does not decide again as the others
+do, because it needs no filter way: the completion pass brings the cache copy
+or a memory read into the slot at once.
 
 Exclusive monitor
 ^^^^^^^^^^^^^^^^^

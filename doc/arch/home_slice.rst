@@ -550,9 +550,10 @@ A way whose tag word failed no longer hits and is never a victim. A pass of
 a coherent request (reads, CleanUnique, MakeUnique, WriteUnique and the cache
 maintenance requests) that misses every good way of a set with a LOST way
 sends SnpCleanInvalid for its line to every cluster but the requester and
-sets the entry flag. ReadUnique, CleanUnique, MakeUnique and the cache
-maintenance requests snoop their requester as well, because it may hold the
-line in SD, and a CompData from the home must not overwrite its dirty copy.
+sets the entry flag. ReadUnique, CleanUnique, MakeUnique, the cache
+maintenance requests and atomics snoop their requester as well, because it
+may hold the line in SD, and a CompData from the home must not overwrite its
+dirty copy. Atomics differ at the completion pass (home atomics notes).
 At the completion pass:
 
 - if a cluster returned dirty data, the line was a lost one, and the first

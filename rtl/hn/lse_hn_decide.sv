@@ -197,7 +197,7 @@ module lse_hn_decide
   assign all_clusters = cvec_t'((1 << Clusters) - 1);
   assign lost_bcast = kind == PASS_DECIDE && !hit && lost_any && !flag && !excl_fail &&
       (op.read_shared || op.read_unique || op.clean_unique || op.make_unique || op.read_once ||
-       op.write_unique || op.clean_shared || op.invalidate);
+       op.write_unique || op.clean_shared || op.invalidate || op.atomic);
   assign lost_copy = !hit && lost_any;
 
   // DECISION
@@ -459,14 +459,15 @@ module lse_hn_decide
 
     // no room for hit data, a broadcast that found no dirty copy, or memory
     // to be read or written, or the line installed, while the victim buffer
-    // still holds it: the pass goes again
-    if ((act.hit_send && !hit_room) || bcast_replay ||
+    // still holds it: the pass goes again. An atomic needs no filter way, so
+    // after a broadcast without dirty data it goes straight on to its ALU pass.
+    if ((act.hit_send && !hit_room) || (bcast_replay && !op.atomic) ||
         (vb_line_hit && (act.fill || act.memwr || sc_data_wr))) begin
       act             = '0;
       act.valid       = valid;
       act.entry       = entry;
       act.replay      = 1'b1;
-      act.replay_kind = bcast_replay ? PASS_DECIDE : kind;
+      act.replay_kind = (bcast_replay && !op.atomic) ? PASS_DECIDE : kind;
       sf_wb           = 1'b0;
       sf_wb_tag_en    = 1'b0;
       sf_wb_vec_en    = 1'b0;

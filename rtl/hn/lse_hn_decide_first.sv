@@ -87,13 +87,14 @@ module lse_hn_decide_first
     filter_write   = 1'b0;
 
     // a way for the requester: claimed victim, free way, or a victim to check
-    if (lost_bcast) begin
+    if (lost_bcast && !(op.atomic && !atom_avail)) begin
       act.snoop = 1'b1;
       act.snp_op = SNP_CLEAN_INVALID;
       act.snp_vec = all_clusters & ~rbit;
       // A requester that may hold the line is snooped too, because its copy
       // may be the only dirty one and must be back before the request is served.
-      if (op.read_unique || op.clean_unique || op.make_unique || op.clean_shared || op.invalidate)
+      if (op.read_unique || op.clean_unique || op.make_unique || op.clean_shared || op.invalidate ||
+          op.atomic)
         act.snp_vec = all_clusters;
       act.complete = 1'b1;
       act.set_flag = 1'b1;
@@ -113,8 +114,18 @@ module lse_hn_decide_first
       act.vsnoop = 1'b1;
     end
 
-    if (lost_bcast) begin
-      // everything waits for the completion pass
+    if (lost_bcast && op.atomic && !atom_avail) begin
+      act.replay      = 1'b1;
+      act.replay_kind = PASS_DECIDE;
+    end else if (lost_bcast) begin
+      // An atomic takes its operand entry and asks for the operand now, and
+      // everything else waits for the completion pass.
+      if (op.atomic) begin
+        act.atom_alloc = 1'b1;
+        act.rsp        = req.opcode != REQ_ATOMIC_STORE;
+        act.rsp_op     = RSP_DBID_RESP;
+        act.rsp_resp   = RESP_I;
+      end
     end else if (needs_way && !use_way) begin
       sf_vic_req = 1'b1;
       act.vchk   = 1'b1;
