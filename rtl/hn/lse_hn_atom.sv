@@ -18,6 +18,7 @@ module lse_hn_atom
     // operand write data, routed here from DAT ingress
     output logic    [Entries-1:0] route,
     input  logic                  wr_valid,
+    input  logic                  wr_cancel,  // WriteDataCancel in place of the beat
     input  entry_t                wr_entry,
     input  logic                  wr_beat,
     input  data_t                 wr_data,
@@ -43,7 +44,11 @@ module lse_hn_atom
     output logic       [511:0] res_line,
     output logic       [  7:0] res_line_poison,
     output logic       [511:0] res_old_line,     // old value in its own beat, zero elsewhere
-    output logic       [  7:0] res_old_poison
+    output logic       [  7:0] res_old_poison,
+    output resp_err_e          res_err,          // NDERR for a cancelled operand
+
+    // a cancelled operand, recorded once per atomic
+    output err_event_t cancel_event
 );
 
   // OPERAND ENTRIES
@@ -61,6 +66,7 @@ module lse_hn_atom
   logic                                        free;
   logic       [IndexWidth-1:0]                 free_index;
   logic       [  Operands-1:0]                 operand_used;
+  logic       [  Operands-1:0]                 cancel_q;  // a beat of the operand was cancelled
 
   assign alloc_req = entry_req[act.entry];
   assign alloc = act.valid && act.atom_alloc && !own_q[act.entry];
@@ -118,6 +124,16 @@ module lse_hn_atom
     end
   end
 
+  // CANCELLED OPERANDS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q <= '0;
+    end else begin
+      if (alloc) cancel_q[alloc_index] <= 1'b0;
+      if (wr_valid && wr_cancel) cancel_q[index_q[wr_entry]] <= 1'b1;
+    end
+  end
+
   // ALU, L+4 TO L+8
   // A Load, Swap or Compare runs only when the hit queue can take its
   // CompData, otherwise the decision replays the pass.
@@ -146,6 +162,20 @@ module lse_hn_atom
   assign l4_req = entry_req[l4_entry_q];
   assign go = l4_valid_q && (l4_req.opcode == REQ_ATOMIC_STORE || hit_room);
 
+  // A cancelled operand runs as an AtomicStore SET of zero, which leaves the
+  // line as it was, and its old value is not returned.
+  logic       l4_cancel;
+  req_op_e    alu_opcode;
+  atomic_op_e alu_atomic;
+  data_t      alu_operand;
+  poison_t    alu_operand_poison;
+
+  assign l4_cancel          = cancel_q[index_q[l4_entry_q]];
+  assign alu_opcode         = l4_cancel ? REQ_ATOMIC_STORE : l4_req.opcode;
+  assign alu_atomic         = l4_cancel ? ATOMIC_SET : l4_req.atomic_op;
+  assign alu_operand        = l4_cancel ? '0 : operand;
+  assign alu_operand_poison = l4_cancel ? '0 : operand_poison;
+
   lse_hn_atomic #(
       .TagWidth(EntryWidth)
   ) u_alu (
@@ -153,15 +183,15 @@ module lse_hn_atom
       .rst_n            (rst_n),
       .op_valid         (go),
       .op_tag           (l4_entry_q),
-      .op_opcode        (l4_req.opcode),
-      .op_atomic        (l4_req.atomic_op),
+      .op_opcode        (alu_opcode),
+      .op_atomic        (alu_atomic),
       .op_size          (l4_req.size),
       .op_offset        (l4_req.offset),
       .op_endian        (l4_req.endian),
       .op_line          ({slot_rd_data[1], slot_rd_data[0]}),
       .op_line_poison   ({slot_rd_poison[1], slot_rd_poison[0]}),
-      .op_operand       (operand),
-      .op_operand_poison(operand_poison),
+      .op_operand       (alu_operand),
+      .op_operand_poison(alu_operand_poison),
       .res_valid        (res_valid),
       .res_tag          (tag),
       .res_error        (res_error),
@@ -178,9 +208,35 @@ module lse_hn_atom
   assign res_entry = tag;
   assign res_req = entry_req[tag];
   assign res_send = res_valid && res_req.opcode != REQ_ATOMIC_STORE;
-  assign res_old_line = res_beat ? {res_old, DataWidth'(0)} : {DataWidth'(0), res_old};
-  assign res_old_poison = res_beat ? {res_old_beat_poison, GranulesPerBeat'(0)} :
-      {GranulesPerBeat'(0), res_old_beat_poison};
+  localparam logic [15:0] CancelCause = 16'd5;
+
+  logic res_cancel;
+
+  assign res_cancel = cancel_q[index_q[tag]];
+  assign res_err = res_cancel ? RESP_ERR_NDERR : RESP_ERR_OK;
+
+  always_comb begin
+    res_old_line = res_beat ? {res_old, DataWidth'(0)} : {DataWidth'(0), res_old};
+    res_old_poison = res_beat ? {res_old_beat_poison, GranulesPerBeat'(0)} :
+        {GranulesPerBeat'(0), res_old_beat_poison};
+    if (res_cancel) begin
+      res_old_line   = '0;
+      res_old_poison = '1;
+    end
+  end
+
+  // CANCEL RECORD
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_event <= '0;
+    end else begin
+      cancel_event.valid      <= res_valid && res_cancel;
+      cancel_event.err_class  <= ERR_UNCORRECTED;
+      cancel_event.addr       <= {res_req.line, res_req.offset};
+      cancel_event.addr_valid <= 1'b1;
+      cancel_event.syndrome   <= CancelCause;
+    end
+  end
   assign free = res_valid;
   assign free_index = index_q[tag];
 

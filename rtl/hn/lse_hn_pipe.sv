@@ -76,6 +76,7 @@ module lse_hn_pipe
     input  logic       [  7:0] atom_line_poison,
     input  logic       [511:0] atom_old_line,
     input  logic       [  7:0] atom_old_poison,
+    input  resp_err_e          atom_err,
 
     // hit data towards DAT egress
     output logic      hit_valid,
@@ -594,6 +595,7 @@ module lse_hn_pipe
       .atom_line_poison   (atom_line_poison),
       .atom_old_line      (atom_old_line),
       .atom_old_poison    (atom_old_poison),
+      .atom_err           (atom_err),
       .hit_room           (hit_room),
       .hit_valid          (hit_valid),
       .hit_flit           (hit_flit),

@@ -98,6 +98,7 @@ module lse_hn_pipe_data
     input logic     [  7:0] atom_line_poison,
     input logic     [511:0] atom_old_line,
     input logic     [  7:0] atom_old_poison,
+    input resp_err_e        atom_err,
 
     // hit data and line copy
     output logic                                 hit_room,
@@ -273,6 +274,7 @@ module lse_hn_pipe_data
       .atom_line_poison(atom_line_poison),
       .atom_old_line  (atom_old_line),
       .atom_old_poison(atom_old_poison),
+      .atom_err       (atom_err),
       .hit_room       (hit_room),
       .hit_valid      (hit_valid),
       .hit_flit       (hit_flit),

@@ -38,6 +38,7 @@ module lse_hn_pipe_out
     input logic     [  7:0] atom_line_poison,
     input logic     [511:0] atom_old_line,
     input logic     [  7:0] atom_old_poison,
+    input resp_err_e        atom_err,
 
     output logic      hit_room,
     output logic      hit_valid,
@@ -93,7 +94,7 @@ module lse_hn_pipe_out
       hit_in.entry   = atom_entry;
       hit_in.req     = atom_req;
       hit_in.resp    = RESP_I;
-      hit_in.err     = RESP_ERR_OK;
+      hit_in.err     = atom_err;
       hit_in.ack_req = 1'b0;
       hit_in_valid   = 1'b1;
     end

@@ -476,6 +476,8 @@ module lse_hn_slice
   logic      [  7:0] atom_res_line_poison;
   logic      [511:0] atom_res_old_line;
   logic      [  7:0] atom_res_old_poison;
+  resp_err_e         atom_res_err;
+  err_event_t        atom_cancel;
   cfg_req_t          sam_cfg_req;
   cfg_rsp_t          sam_cfg_rsp;
 
@@ -535,6 +537,7 @@ module lse_hn_slice
       .atom_line_poison (atom_res_line_poison),
       .atom_old_line    (atom_res_old_line),
       .atom_old_poison  (atom_res_old_poison),
+      .atom_err         (atom_res_err),
       .hit_valid        (hit_valid),
       .hit_flit         (hit_flit),
       .hit_ready        (hit_ready),
@@ -588,6 +591,7 @@ module lse_hn_slice
       .data_busy      (data_busy[Entries-1:0]),
       .route          (atom_route),
       .wr_valid       (dat_pop && atom_wr_head),
+      .wr_cancel      (dat_head.flit.opcode == DAT_WRITE_DATA_CANCEL),
       .wr_entry       (dat_entry),
       .wr_beat        (dat_head.flit.data_id),
       .wr_data        (dat_head.flit.data),
@@ -608,7 +612,9 @@ module lse_hn_slice
       .res_line       (atom_res_line),
       .res_line_poison(atom_res_line_poison),
       .res_old_line   (atom_res_old_line),
-      .res_old_poison (atom_res_old_poison)
+      .res_old_poison (atom_res_old_poison),
+      .res_err        (atom_res_err),
+      .cancel_event   (atom_cancel)
   );
 
   // ISOLATED VICTIM OWNERS
@@ -988,10 +994,14 @@ module lse_hn_slice
     errors[1].valid      = dat_pop && dat_byte_bad != '0;
     errors[1].err_class  = ERR_DEFERRED;
     errors[1].syndrome   = {7'b0, dat_head.flit.data_id, 4'b0, dat_par_poison};
-    errors[2].valid      = protocol_error;
-    errors[2].err_class  = ERR_UNCONTAINABLE;
-    errors[2].syndrome   = rsp_unknown ? CauseRsp : dat_unknown ? CauseDat :
-        snp_in_bad ? CauseSnp : CauseNoGrant;
+    errors[2]            = atom_cancel;
+    if (protocol_error) begin
+      errors[2].valid      = 1'b1;
+      errors[2].err_class  = ERR_UNCONTAINABLE;
+      errors[2].addr_valid = 1'b0;
+      errors[2].syndrome   = rsp_unknown ? CauseRsp : dat_unknown ? CauseDat :
+          snp_in_bad ? CauseSnp : CauseNoGrant;
+    end
     errors[5:3]          = arr_err;
   end
 
@@ -1050,7 +1060,7 @@ module lse_hn_slice
       .class_granted (class_granted),
       .reads_out     (reads_out),
       .writes_out    (writes_out),
-      .protocol_error(protocol_error),
+      .protocol_error(protocol_error || atom_cancel.valid),
       .scrub_interval(scrub_interval),
       .release_req   (release_req),
       .release_busy  (release_busy)
