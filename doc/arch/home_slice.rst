@@ -456,7 +456,13 @@ then evicts a dirty way, it is the same way that the pseudo-LRU registers at
 L+5, which the bound checker asserts. Otherwise the read is dropped, reports
 no error and takes no injected error. The victim buffer entry is allocated at L+5 with
 the victim's line, so the CAM holds it from then on, and its memory write is
-handed to the memory requests a cycle later. The write request needs at least
+handed to the memory requests a cycle later.
+
+The decision reads the victim buffer's room from a register. It is set when
+the free count, less the allocation of this cycle and the one that the pass
+now at L+4 makes in the next cycle, leaves at least one entry, so all eight
+entries can be in use at once. The late L+4 flag only selects between two
+compares made ahead. The write request needs at least
 four cycles to leave the slice, so its data is always in the slot before the
 CompDBIDResp can ask for it.
 

@@ -43,6 +43,7 @@ module lse_hn_pipe
     input vb_t vb_alloc_idx,
     output logic evict_valid,  // dirty cache victim to the victim buffer, L+5
     output line_addr_t evict_line,
+    output logic vb_alloc_next,  // a victim buffer entry is taken at L+5
     input cvec_t isolate,
     output logic issue_valid,
     output entry_t issue_entry,
@@ -563,6 +564,7 @@ module lse_hn_pipe
       .vb_alloc_idx       (vb_alloc_idx),
       .evict_valid        (evict_valid),
       .evict_line         (evict_line),
+      .vb_alloc_next      (vb_alloc_next),
       .vb_hit_q           (vb_hit_q),
       .data_rd_en         (data_rd_en),
       .data_rd            (data_rd),

@@ -60,6 +60,7 @@ module lse_hn_pipe_data
     input  vb_t                        vb_alloc_idx,
     output logic                       evict_valid,
     output line_addr_t                 evict_line,
+    output logic                       vb_alloc_next,  // the pass at L+4 takes an entry at L+5
     output logic                       vb_hit_q,
 
     // data array read and corrected write-back
@@ -166,6 +167,7 @@ module lse_hn_pipe_data
   end
 
   assign evict_valid = evict_q;
+  assign vb_alloc_next = (l4.valid && !walk_l4 && act_d.vb_reserve) || evict_d;
 
   assign vpoison_d   = l4.valid && l4.kind == PASS_VICTIM && l4.flag;
   assign evict_line  = evict_line_q;

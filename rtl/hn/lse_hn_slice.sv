@@ -444,6 +444,7 @@ module lse_hn_slice
   logic       [15:0] scrub_interval;
   logic              evict_valid;
   line_addr_t        evict_line;
+  logic              vb_alloc_next;
   logic              vb_mem_write_valid;
   vb_t               vb_mem_write_idx;
   logic              release_req;
@@ -510,6 +511,7 @@ module lse_hn_slice
       .vb_alloc_idx     (vb_alloc_idx),
       .evict_valid      (evict_valid),
       .evict_line       (evict_line),
+      .vb_alloc_next    (vb_alloc_next),
       .isolate          (cvec_t'(cp_hn_isolate)),
       .issue_valid      (issue_valid),
       .issue_entry      (issue_entry),
@@ -800,6 +802,7 @@ module lse_hn_slice
       .write_idx      (vb_write_idx),
       .evict_valid    (evict_valid),
       .evict_line     (evict_line),
+      .alloc_next     (vb_alloc_next),
       .cancel_valid   (vb_cancel_valid),
       .cancel_idx     (vb_cancel_idx),
       .slot_busy      (data_busy[Slots-1:Entries] | mem_busy[Slots-1:Entries]),

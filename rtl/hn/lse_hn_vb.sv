@@ -15,6 +15,7 @@ module lse_hn_vb
     input vb_t        write_idx,
     input logic       evict_valid,   // dirty cache victim, its data lands in the slot at L+7
     input line_addr_t evict_line,
+    input logic       alloc_next,    // a pass at L+4 takes an entry in the next cycle
     input logic       cancel_valid,  // no dirty data came back
     input vb_t        cancel_idx,
 
@@ -73,15 +74,22 @@ module lse_hn_vb
   end
 
   // AVAILABILITY
-  // Registered for timing, so it is taken from the previous cycle's counts
-  // with room for one more reservation made meanwhile. Frees show a cycle late.
+  // Registered for timing, so it is taken from this cycle's count less this
+  // cycle's allocation and the one that the pass at L+4 makes next. The pass's
+  // flag arrives late and only picks between two precomputed compares. Frees
+  // show a cycle late.
   logic avail_q;
+  logic room_one;
+  logic room_two;
+
+  assign room_one = free_count > 4'(alloc);
+  assign room_two = free_count > 4'(alloc) + 4'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       avail_q <= 1'b0;
     end else begin
-      avail_q <= free_count > 4'(alloc) + 4'd1;
+      avail_q <= alloc_next ? room_two : room_one;
     end
   end
 
