@@ -31,6 +31,7 @@ class lse_cl_txn;
   int unsigned retries;
   bit [1:0] beats;
   node_id_t data_home;
+  node_id_t data_source;
   dbid_t data_dbid;
   dv_data_t data;
   dv_poison_t poison;
@@ -40,6 +41,8 @@ class lse_cl_txn;
   bit got_dbid;
   bit data_sent;
   bit had_copy;  // CleanUnique whose copy was still valid at completion
+  bit lost_copy;  // snooped to I while outstanding
+  bit met_clean_invalid;  // a SnpCleanInvalid of the line arrived while open
   dv_data_t wdata;
   dv_mask_t wmask;
   dv_poison_t wpoison = '0;
@@ -143,10 +146,17 @@ class lse_cluster_model;
   longint unsigned latency_last = 0;
   node_id_t last_home = '0;
   int unsigned wb_snoop_races = 0;
+  int unsigned snoops_with_writeback = 0;
+  int unsigned clean_invalid_races = 0;  // with a ReadUnique or CleanUnique of the line open
+  int unsigned clean_unique_lost_copy = 0;
+  longint unsigned dvm_arrived[$];  // SnpDVMOp log, one entry per answer
+  longint unsigned dvm_answered[$];
+  bit dvm_sync[$];  // Sync by its payload, addr[13:11] of 4
   int unsigned poisoned_deliveries = 0;
   int unsigned stash_snoops = 0;
   int unsigned stash_pulls = 0;
   bit stash_pull = 1;  // answer a stash snoop by reading the line
+  int unsigned cancel_atomic_data = 0;  // atomics whose operand is sent as WriteDataCancel
 
   function new(int index, build_e build, virtual lse_cluster_if vif, lse_ref_model ref_model,
                longint unsigned seed);
@@ -173,6 +183,9 @@ class lse_cluster_model;
       lcrd_returned[i] = 0;
       lcrd_received[i] = 0;
     end
+    dvm_arrived.delete();
+    dvm_answered.delete();
+    dvm_sync.delete();
     req_q.delete();
     rsp_q.delete();
     dat_q.delete();
@@ -285,6 +298,7 @@ class lse_cluster_model;
     end
     req_q.push_back(txn);
     issued++;
+    lse_report::debug($sformatf("cluster %0d starts %s line %0h", index, op.name(), line));
     return txn;
   endfunction
 
@@ -401,6 +415,13 @@ class lse_cluster_model;
 
   function void dataless_done(lse_cl_txn txn, rsp_flit_t flit);
     // a failed exclusive CleanUnique gets Comp I and keeps the state it holds
+    // A CleanUnique whose copy a snoop took must get CompData UC (home rules).
+    if (txn.op == REQ_CLEAN_UNIQUE && txn.lost_copy && flit.resp != RESP_I) begin
+      clean_unique_lost_copy++;
+      lse_report::fail($sformatf(
+                       "cluster %0d CleanUnique line %0h: Comp %s after a snoop took the copy",
+                       index, txn.line, flit.resp.name()));
+    end
     if (txn.op inside {REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE} &&
         flit.resp_err inside {RESP_ERR_OK, RESP_ERR_EXOK} && flit.resp != RESP_I) begin
       cl_state_e prior = state_of(txn.line);
@@ -427,6 +448,7 @@ class lse_cluster_model;
     if (txn.beats == 0) begin
       txn.first_data = dv_cycle;
       txn.data_home = flit.home_nid;
+      txn.data_source = flit.src_id;
       txn.data_dbid = flit.dbid;
       last_home = flit.home_nid;
       latency_last = dv_cycle - txn.sent;
@@ -479,10 +501,19 @@ class lse_cluster_model;
     int requester = cluster_index(build, snoop.fwd_nid);
     bit wb_pending;
     ref_model.observe_snoop(index, snoop, requester);
+    lse_report::debug($sformatf("cluster %0d %s line %0h in %s, arrived %0d", index,
+                                snoop.opcode.name(), line, state_name(prior), snoop_arrival));
     snoops++;
     wb_pending = 0;
     foreach (txns[k]) if (txns[k].line == line && op_is_copyback(txns[k].op)) wb_pending = 1;
     if (wb_pending) wb_snoop_races++;
+    if (wb_pending && snoop.opcode != SNP_DVM_OP) snoops_with_writeback++;
+    if (snoop.opcode == SNP_CLEAN_INVALID)
+      foreach (txns[k])
+      if (txns[k].line == line && txns[k].op inside {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE}) begin
+        txns[k].met_clean_invalid = 1;
+        clean_invalid_races++;
+      end
     lse_dv_cov::sample_snoop(snoop.opcode, prior, wb_pending, line_busy.exists(line));
 
     // A holder with a WriteBackFull or WriteEvictFull outstanding goes to I,
@@ -495,6 +526,9 @@ class lse_cluster_model;
       case (snoop.opcode)
         SNP_DVM_OP: begin
           rsp_q.push_back(make_rsp(RSP_SNP_RESP, snoop.src_id, snoop.txn_id));
+          dvm_arrived.push_back(snoop_arrival);
+          dvm_answered.push_back(dv_cycle);
+          dvm_sync.push_back(snoop.addr[13:11] == 3'd4);
           return;
         end
         SNP_SHARED, SNP_CLEAN, SNP_NOT_SHARED_DIRTY: begin
@@ -605,6 +639,8 @@ class lse_cluster_model;
       dv_data_t   data = prior == CL_I ? '0 : cache_data[line];
       dv_poison_t poison = prior == CL_I ? '0 : cache_poison[line];
       if (final_state != prior) set_state(line, final_state);
+      if (final_state == CL_I && prior != CL_I)
+        foreach (txns[k]) if (txns[k].line == line && !txns[k].done) txns[k].lost_copy = 1;
 
       // forward cut short: some beats leave, then the cluster goes silent
       if (forward && fwd_beats_then_silent >= 0) begin

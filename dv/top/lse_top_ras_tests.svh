@@ -670,6 +670,10 @@ task automatic test_ce_victim();
   same_set_lines(victim, 3 * ScWays + 1, lines);
   for (int i = 1; i < lines.size(); i++) do_req(1 + (i % (Clusters - 1)), REQ_READ_ONCE, lines[i], txn);
   repeat (1000) @(posedge clk);
+
+  // evicted while every data read, the victim's own, carried an error
+  void'(mem_value(victim, written, poison));
+  lse_report::check(written == value, "the dirty victim was not written back while the injector ran");
   ras_write(slice_page(s), InjData + InjCtrl, '0);
 
   void'(mem_value(victim, written, poison));

@@ -727,66 +727,144 @@ endtask
 
 // CORNER CASES
 // Snoop reaching a cluster whose writeback of the same line is outstanding.
+// Every round ends with a read by a third cluster, so dirty data lost in the
+// race fails the reference check.
 task automatic test_snoop_wb_race();
   lse_cl_txn   txn;
   lse_cl_txn   wb;
   lse_cl_txn   rd;
-  int unsigned races;
+  int unsigned raced_rounds = 0;
   fabric_reset();
   bring_up();
   for (int l = 0; l < 32; l++) begin
     dv_line_t line = mem_line(3000 + l);
     int owner = l % Clusters;
     int other = (l + 1) % Clusters;
+    int third = (l + 2) % Clusters;
+    int unsigned races_before;
     do_req(owner, REQ_READ_UNIQUE, line, txn);
     cluster[owner].local_store(line);
+    races_before = cluster[owner].snoops_with_writeback;
     rd = cluster[other].start(l % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED, line);
     repeat (l % 8) @(posedge clk);
     wb = cluster[owner].start(REQ_WRITE_BACK_FULL, line);
     cluster[owner].wait_done(wb);
     cluster[other].wait_done(rd);
+
+    // a holder with a writeback outstanding never forwards
+    if (cluster[owner].snoops_with_writeback != races_before) begin
+      raced_rounds++;
+      lse_report::check(rd.data_source != cluster_node_id(Build, owner), $sformatf(
+                        "line %0h: CompData forwarded by cluster %0d, whose writeback was outstanding",
+                        line, owner));
+    end
+
     if (cluster[other].state_of(line) != CL_I)
       do_req(other, is_dirty(cluster[other].state_of(line)) ? REQ_WRITE_BACK_FULL : REQ_EVICT, line,
              txn);
+    do_req(third, REQ_READ_ONCE, line, txn);
   end
-  races = 0;
-  for (int i = 0; i < Clusters; i++) races += cluster[i].wb_snoop_races;
-  lse_report::info($sformatf("%0d snoops met an outstanding writeback", races));
-  lse_report::check(races != 0, "no snoop met an outstanding writeback");
-  check_traffic(32 * 3);
+  lse_report::info($sformatf("%0d of 32 rounds had a snoop meet the outstanding writeback",
+                             raced_rounds));
+  lse_report::check(raced_rounds != 0, "no snoop met an outstanding writeback");
+  check_traffic(32 * 4);
 endtask
 
-// Back-invalidation racing a ReadUnique from the evicted holder. Cluster 0
-// fills more lines of one filter set than it has ways, and asks for each line
-// unique again while the evictions run.
+// Back-invalidation racing a ReadUnique from the evicted holder. Clusters 1
+// and 0 share more lines of one filter set and slice than the set has ways.
+// Each new line read by cluster 1 evicts an older one, and cluster 0, which
+// answers snoops slowly, asks for the evicted line unique as soon as its
+// back-invalidation arrives and before answering it.
+// Only cluster 0 sends requests during the race, so every SnpCleanInvalid it
+// gets is a back-invalidation.
 task automatic test_backinv_race();
   lse_cl_txn txn;
+  lse_cl_txn fill;
+  lse_cl_txn upgrades[$];
   dv_line_t lines[$];
-  int unsigned set_stride = SfSets;  // lines this far apart share a set index
+  int unsigned read_unique_races = 0;
+  int unsigned clean_unique_races = 0;
   fabric_reset();
   bring_up();
-  for (int l = 0; l < 3 * SfWays; l++) lines.push_back(mem_line(0) + dv_line_t'(l * set_stride));
+  cluster[0].snoop_delay_max = 60;
+  lines.push_back(mem_line(0));
+  for (int j = 1; lines.size() < 2 * SfWays + 8; j++) begin
+    dv_line_t line = mem_line(0) + dv_line_t'(j) * SfSets;
+    if (home_slice(line) == home_slice(lines[0])) lines.push_back(line);
+  end
   foreach (lines[l]) begin
-    txn = cluster[0].start(REQ_READ_SHARED, lines[l]);
-    if (l >= SfWays) begin
-      dv_line_t earlier = lines[l-SfWays];
-      cluster[0].wait_done(txn);
-      if (!cluster[0].line_busy.exists(earlier))
-        void'(cluster[0].start(
-            cluster[0].state_of(earlier) == CL_I ? REQ_READ_UNIQUE : REQ_CLEAN_UNIQUE, earlier
-        ));
+    bit sent = 0;
+    longint unsigned deadline = dv_cycle + 400;
+    fill = cluster[1].start(REQ_READ_SHARED, lines[l]);
+
+    // ask for the evicted line while its back-invalidation waits in cluster 0
+    while (l >= SfWays && !sent && dv_cycle < deadline) begin
+      @(posedge clk);
+      foreach (cluster[0].snp_in[i]) begin
+        dv_line_t victim = pa_to_line(cluster[0].snp_in[i].addr);
+        if (sent || cluster[0].snp_in[i].opcode != SNP_CLEAN_INVALID) continue;
+        if (cluster[0].state_of(victim) != CL_SC || cluster[0].line_busy.exists(victim)) continue;
+        upgrades.push_back(cluster[0].start(l % 2 ? REQ_READ_UNIQUE : REQ_CLEAN_UNIQUE, victim));
+        sent = 1;
+      end
     end
+    cluster[1].wait_done(fill);
+    if (cluster[0].line_busy.exists(lines[l])) continue;
+    txn = cluster[0].start(REQ_READ_SHARED, lines[l]);
+    cluster[0].wait_done(txn);
   end
   wait_idle();
-  check_traffic(3 * SfWays);
-  lse_report::check(cluster[0].snoops != 0, "no back-invalidation reached cluster 0");
+  check_traffic(2 * lines.size());
+
+  // every request that met the back-invalidation is served as from I
+  foreach (upgrades[i]) begin
+    lse_cl_txn up = upgrades[i];
+    if (!up.met_clean_invalid || !up.done) continue;
+    if (up.op == REQ_READ_UNIQUE) read_unique_races++;
+    else clean_unique_races++;
+    lse_report::check(up.beats == 2'b11 && up.resp inside {RESP_UC, RESP_UD_PD}, $sformatf(
+                      "%s line %0h met a back-invalidation and completed with %0s state %s",
+                      up.op.name(), up.line, up.beats == 2'b11 ? "CompData" : "Comp", up.resp.name()));
+  end
+  lse_report::info($sformatf(
+                   "%0d back-invalidations met an open request (%0d ReadUnique, %0d CleanUnique)",
+                   cluster[0].clean_invalid_races, read_unique_races, clean_unique_races));
+  lse_report::check(read_unique_races != 0,
+                    "no back-invalidation reached cluster 0 while its ReadUnique of the line was open");
 endtask
 
 // Every tracker of a QoS class held while its retried requester leaves the
-// domain: clusters 1 and up fill the trackers at the class, cluster 0 is
-// retried and is then reset alone. The rest must finish within 2,000 cycles.
+// domain. Clusters 1 and up fill the trackers in class 0, cluster 0 is
+// retried in that class and is reset alone while it waits for its grant and
+// no entry of the class is free. The rest must finish within 2,000 cycles,
+// and the grant owed to cluster 0 must come back.
+localparam int unsigned TrackerClassMinReg = 'h200;
+localparam int unsigned TrackerStatusReg = 'h240;
+localparam int unsigned TrackerClassUsedReg = 'h244;
+localparam int unsigned TrackerClassGrantedReg = 'h248;
+
+// No entry is left that a new class 0 request could take: entries held or
+// granted in class 0, plus the unmet minimums of the other classes. The last
+// entry belongs to the maintenance work and takes no request.
+task automatic tracker_class_full(int s, output bit full);
+  logic [31:0] minimum;
+  logic [31:0] used;
+  logic [31:0] granted;
+  int unsigned reserved_others = 0;
+  bit slverr;
+  apb.read(dev_page(slice_node_id(Build, s)), TrackerClassMinReg, minimum, slverr);
+  apb.read(dev_page(slice_node_id(Build, s)), TrackerClassUsedReg, used, slverr);
+  apb.read(dev_page(slice_node_id(Build, s)), TrackerClassGrantedReg, granted, slverr);
+  for (int c = 1; c < 4; c++)
+  if (minimum[8*c+:7] > used[8*c+:8]) reserved_others += minimum[8*c+:7] - used[8*c+:8];
+  full = int'(used[7:0]) + int'(granted[7:0]) + reserved_others >= TrackerEntries - 1;
+  lse_report::info($sformatf("slice %0d: CLASS_USED %08h CLASS_GRANTED %08h CLASS_MIN %08h", s,
+                             used, granted, minimum));
+endtask
+
 task automatic test_retry_leave();
   longint unsigned reset_at;
+  bit left = 0;
   fabric_reset();
   bring_up();
   for (int i = 0; i < Clusters; i++) begin
@@ -807,15 +885,49 @@ task automatic test_retry_leave();
     end
     cluster[0].run_random(400);
   join_none
-  while (cluster[0].retried == 0 && dv_cycle < max_cycles / 2) @(posedge clk);
-  lse_report::check(cluster[0].retried != 0, "cluster 0 was never retried");
-  cluster[0].stop = 1;
-  reset_at = dv_cycle;
-  cluster[0].reset_alone(50);
+
+  // leave only while a retried request waits and its slice has no entry of the class
+  while (!left && dv_cycle < max_cycles / 2) begin
+    lse_cl_txn waiting = null;
+    bit full;
+    @(posedge clk);
+    foreach (cluster[0].txns[k]) if (cluster[0].txns[k].waiting_grant) waiting = cluster[0].txns[k];
+    if (waiting == null) continue;
+    tracker_class_full(slice_index(waiting.retry_src), full);
+    if (!full || !waiting.waiting_grant || waiting.pcrd_type != 0) continue;
+    lse_report::info($sformatf("cluster 0 leaves with %s line %0h waiting for a class 0 grant",
+                               waiting.op.name(), waiting.line));
+    cluster[0].stop = 1;
+    reset_at = dv_cycle;
+    cluster[0].reset_alone(50);
+    left = 1;
+  end
+  lse_report::check(left, "cluster 0 never waited for a grant while its class was full");
+  if (!left) return;
   wait_idle_except(0, 2000 + 50);
   lse_report::info($sformatf("others finished %0d cycles after the reset", dv_cycle - reset_at));
+
+  // no entry or grant left behind for the departed requester
+  for (int s = 0; s < num_slices(Build); s++) begin
+    logic [31:0] status;
+    logic [31:0] granted;
+    bit slverr;
+    longint unsigned deadline = dv_cycle + 4000;
+    do begin
+      apb.read(dev_page(slice_node_id(Build, s)), TrackerStatusReg, status, slverr);
+      apb.read(dev_page(slice_node_id(Build, s)), TrackerClassGrantedReg, granted, slverr);
+    end while ((status[7:0] != 0 || granted != 0) && dv_cycle < deadline);
+    lse_report::check(status[7:0] == 0 && granted == 0, $sformatf(
+                      "slice %0d: STATUS %08h CLASS_GRANTED %08h with the others idle", s, status,
+                      granted));
+  end
   expect_idle_at_end = 0;
 endtask
+
+function automatic int slice_index(node_id_t id);
+  for (int s = 0; s < num_slices(Build); s++) if (slice_node_id(Build, s) == id) return s;
+  return 0;
+endfunction
 
 task automatic wait_idle_except(int skip, int unsigned timeout);
   longint unsigned deadline = dv_cycle + timeout;
@@ -829,25 +941,53 @@ task automatic wait_idle_except(int skip, int unsigned timeout);
 endtask
 
 // DVM Sync while a non-sync DVMOp is outstanding to a departing cluster.
+// Cluster 1 holds the SnpDVMOp unanswered and starts its domain exit, and
+// the Sync is sent then. The Sync must reach no cluster before every answer
+// to the first operation has been sent.
 task automatic test_dvm_sync();
   lse_cl_txn first;
   lse_cl_txn sync;
+  longint unsigned last_answer = 0;
+  longint unsigned first_sync = '1;
+  int unsigned first_answers = 0;
   fabric_reset();
   bring_up();
   cluster[1].snoop_delay_max = 400;
   first = cluster[0].start(REQ_DVM_OP, '0);
-  repeat (20) @(posedge clk);
+  while (cluster[1].snp_in.size() == 0 && dv_cycle < max_cycles / 2) @(posedge clk);
   fork
     cluster[1].exit_domain(20000);
   join_none
+  repeat (2) @(posedge clk);
+  lse_report::check(!first.done && cluster[1].snp_in.size() != 0 &&
+                    cl_noc_syscoreq[1] === 1'b0, $sformatf(
+                    "case not made: DVMOp done %0b, cluster 1 holds %0d snoops, SYSCOREQ %b",
+                    first.done, cluster[1].snp_in.size(), cl_noc_syscoreq[1]));
   sync = cluster[0].start(REQ_DVM_OP, DvmSyncLine);
   cluster[0].wait_done(first);
   cluster[0].wait_done(sync);
   wait fork;
   lse_report::check(first.err == RESP_ERR_OK && sync.err == RESP_ERR_OK,
                     "DVMOp or Sync completed with an error");
-endtask
 
+  // Sync ordering, from each cluster's log of SnpDVMOp answers
+  for (int c = 0; c < Clusters; c++) begin
+    foreach (cluster[c].dvm_sync[i]) begin
+      if (cluster[c].dvm_sync[i]) begin
+        if (cluster[c].dvm_arrived[i] < first_sync) first_sync = cluster[c].dvm_arrived[i];
+      end else begin
+        first_answers++;
+        if (cluster[c].dvm_answered[i] > last_answer) last_answer = cluster[c].dvm_answered[i];
+      end
+    end
+  end
+  lse_report::check(first_answers == Clusters, $sformatf(
+                    "%0d clusters answered the first DVMOp, expected %0d (cluster 1 held it before its exit)",
+                    first_answers, Clusters));
+  lse_report::check(first_sync != '1 && first_sync > last_answer, $sformatf(
+                    "Sync snoop reached a cluster at cycle %0d, the last answer to the DVMOp left at %0d",
+                    first_sync, last_answer));
+endtask
 
 // TARGETS
 // ReadShared hit with requester and slice on adjacent crosspoints: cluster 1
