@@ -12,6 +12,7 @@ package lse_dv_pkg;
   `include "lse_axi_io_master.svh"
   `include "lse_axi_per_model.svh"
   `include "lse_apb_driver.svh"
+  `include "lse_io_monitor.svh"
   `include "lse_dv_cov.svh"
 
 endpackage

@@ -82,6 +82,7 @@ task automatic io_setup();
     cfg_write(bridge_page(b), 'h200, hash);
   end
   io_home_setup();
+  io_monitor.set_map(PerBase, PerWindowSize, 47);
   for (int i = 0; i < IoPorts; i++) begin
     io[i].fifo_base.delete();
     io[i].error_base.delete();
@@ -251,6 +252,8 @@ task automatic io_finish();
     lse_report::check(value == 0, $sformatf("bridge %0d OCCUPANCY %08h with every port idle", b,
                                             value));
   end
+  lse_report::info(io_monitor.summary());
+  lse_report::check(io_monitor.checked() != 0, "no bridge request was checked");
   cfg_read(io_home_page(), 'h180, value);
   lse_report::check(value == 0, $sformatf("I/O home ENTRIES_USED %08h with every port idle", value));
   for (int n = 0; n < 2; n++) begin
@@ -473,6 +476,11 @@ task automatic test_io_basic();
     io_read_wait(port, make_ax(line + 320, 1, 7), burst);
   end
   io_finish();
+  lse_report::check(io_monitor.reads[IO_TARGET_SLICE] != 0 && io_monitor.writes[IO_TARGET_SLICE] != 0
+                    && io_monitor.reads[IO_TARGET_IO_HOME] != 0 &&
+                    io_monitor.writes[IO_TARGET_IO_HOME] != 0 && io_monitor.full_lines != 0 &&
+                    io_monitor.partial_lines != 0,
+                    "a request kind of the bridges was never checked at the crosspoint port");
   lse_report::check(per.writes_done >= IoPorts * 3, $sformatf(
                     "peripheral saw %0d writes, at least %0d expected", per.writes_done,
                     IoPorts * 3));
@@ -832,6 +840,10 @@ task automatic test_io_errors();
     end
   end
   io_finish();
+  lse_report::check(io_monitor.reads[IO_TARGET_MISC] >= IoPorts &&
+                    io_monitor.writes[IO_TARGET_MISC] >= IoPorts, $sformatf(
+                    "%0d reads and %0d writes to the misc node checked, %0d each expected",
+                    io_monitor.reads[IO_TARGET_MISC], io_monitor.writes[IO_TARGET_MISC], IoPorts));
 
   // COUNTERS AND RECORDS
   cfg_read(io_home_page(), 'h18c, value);

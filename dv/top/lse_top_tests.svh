@@ -24,6 +24,7 @@ function automatic void build_env();
   per = new(per_if, seed + 99);
   for (int i = 0; i < IoPorts; i++) io[i] = new(i, io_vif[i], ref_model, seed + 64'(i));
   apb = new(apb_if);
+  io_monitor = new(Build);
 endfunction
 
 task automatic start_models();
@@ -83,6 +84,7 @@ function automatic void hold_models();
     io[i].active = 0;
     io[i].reset();
   end
+  if (io_monitor != null) io_monitor.reset();
 endfunction
 
 function automatic void release_models();

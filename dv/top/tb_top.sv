@@ -275,6 +275,29 @@ module tb;
     initial io_vif[i] = io_if[i];
   end
 
+  // I/O BRIDGE REQUESTS
+  // Each bridge's channels to its crosspoint, watched inside the top.
+  lse_io_req_monitor io_monitor;
+
+  for (genvar b = 0; b < IoBridges; b++) begin : g_bridge_watch
+    localparam node_id_fields_t Node = node_id_fields_t'(io_bridge_node_id(Build, b));
+    localparam int unsigned Xp = int'(Node.y) * mesh_dim(Build) + int'(Node.x);
+    localparam int unsigned Port = int'(Node.port);
+    req_chan_t req;
+    rsp_chan_t rsp;
+    dat_chan_t dat;
+    assign req = dut.u_core.g_xp[Xp].g_port[Port].g_io_bridge.u_io_bridge.ib_xp_req;
+    assign rsp = dut.u_core.g_xp[Xp].g_port[Port].g_io_bridge.u_io_bridge.xp_ib_rsp;
+    assign dat = dut.u_core.g_xp[Xp].g_port[Port].g_io_bridge.u_io_bridge.ib_xp_dat;
+    always @(posedge clk) begin
+      if (rst_n === 1'b1 && io_monitor != null) begin
+        if (req.valid === 1'b1) io_monitor.observe_req(b, req.flit);
+        if (rsp.valid === 1'b1) io_monitor.observe_rsp(b, rsp.flit);
+        if (dat.valid === 1'b1) io_monitor.observe_dat(b, dat.flit);
+      end
+    end
+  end
+
   // PORT WATCH
   // Nothing may be granted, acknowledged or requested before noc_ready.
   bit in_fabric_reset;
