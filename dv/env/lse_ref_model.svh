@@ -241,6 +241,8 @@ class lse_ref_model;
   // may lose a line and the test then looks for its record.
   bit tolerate_lost_data = 0;
   int unsigned lost_reads = 0;
+  int unsigned lost_by_line[dv_line_t];
+  int unsigned lost_never_held = 0;  // lost reads whose data the line never held
   int unsigned poison_checked = 0;  // deliveries held to a required poison
 
   function new(build_e build);
@@ -709,8 +711,15 @@ class lse_ref_model;
     reads_checked++;
     newest = lv.newest();
     if (!match && tolerate_lost_data) begin
+      bit held = 0;
+      foreach (lv.history[i]) if (equal_outside(lv.history[i], data, skip)) held = 1;
+      if (!held && lv.history_loose) held = lv.bytes_seen(data, skip);
       lost_reads++;
-      lse_report::info($sformatf("cluster %0d %s line %0h: data lost", cluster, what, line));
+      if (!lost_by_line.exists(line)) lost_by_line[line] = 0;
+      lost_by_line[line]++;
+      if (!held) lost_never_held++;
+      lse_report::info($sformatf("cluster %0d %s line %0h: data lost, %s", cluster, what, line,
+                                 held ? "an older value of the line" : "a value it never held"));
       return;
     end
     lse_report::check(match, $sformatf(

@@ -129,6 +129,24 @@ function automatic void check_record_line(string what, ras_record_t record, dv_l
                     "%s: recorded address %012h, expected line %0h", what, record.addr, line));
 endfunction
 
+// Slice record source and syndrome: the source, the double-bit flag, and the
+// address only where the source gives one.
+localparam int unsigned SliceSourceTags = 3;
+localparam int unsigned SliceSourceFilter = 4;
+localparam int unsigned SliceSourceData = 5;
+localparam int unsigned SyndromeVectorWord = 12;
+localparam int unsigned SyndromeDouble = 13;
+
+function automatic void check_slice_syndrome(string what, ras_record_t record, int unsigned source,
+                                             bit double_bit, bit with_address, dv_line_t line);
+  lse_report::check(record.syndrome[23:16] == source && record.syndrome[SyndromeDouble] == double_bit,
+                    $sformatf("%s: ERR_SYNDROME %08h, expected source %0d with double-bit flag %0b",
+                              what, record.syndrome, source, double_bit));
+  lse_report::check(record.status[2] == with_address, $sformatf(
+                    "%s: ADDR_VALID %0b, expected %0b", what, record.status[2], with_address));
+  if (with_address) check_record_line(what, record, line);
+endfunction
+
 task automatic clear_record(logic [7:0] page);
   ras_write(page, RegErrStatus, 32'h0000_0103);
 endtask
@@ -734,7 +752,7 @@ task automatic test_err_single();
   lse_report::check(record.ce_count == singles, $sformatf(
                     "ERR_CE_COUNT %0d, injected %0d", record.ce_count, singles));
   check_record_class("single-bit", record, ClassCorrected);
-  check_record_line("single-bit", record, line);
+  check_slice_syndrome("single-bit", record, SliceSourceData, 0, 1, line);
   lse_report::check(record.status[StatusCeOver] && record.status[14:12] == 0, $sformatf(
                     "single-bit: ERR_STATUS %08h, expected CE_OVER alone", record.status));
   check_pins("corrected errors over the threshold", 1, 0, 0);
@@ -765,7 +783,7 @@ task automatic test_err_double_data();
   read_record(slice_page(s), record);
   lse_report::check(doubles != 0, "no double-bit error was injected");
   check_record_class("double-bit data", record, ClassDeferred);
-  check_record_line("double-bit data", record, line);
+  check_slice_syndrome("double-bit data", record, SliceSourceData, 1, 1, line);
   check_pins("deferred error", 1, 0, 0);
   group_level(1, slice_page(s), level);
   lse_report::check(level, "GROUP_STATUS fault bit of the slice not set");
@@ -806,6 +824,7 @@ task automatic test_err_tag(bit dirty);
   lse_report::check(doubles != 0, "no double-bit tag error was injected");
   read_record(slice_page(s), record);
   check_record_class(what, record, dirty ? ClassUncontainable : ClassUncorrected);
+  check_slice_syndrome(what, record, SliceSourceTags, 1, 0, lines[0]);
   if (dirty) check_pins(what, 0, 0, 1);
   else check_pins(what, 0, 1, 0);
 
@@ -822,12 +841,14 @@ task automatic test_err_tag_dirty();
 endtask
 
 // A line held UD by cluster 0 is read by cluster 1 while every filter read
-// carries a double-bit error. The injector picks the word, tag or vector, so
-// the case runs in several rounds to meet both.
+// carries a double-bit error. The injector picks the word, and syndrome bit
+// 12 tells a vector word from a tag word, so rounds run until both are met.
 task automatic test_err_filter();
+  int unsigned vector_rounds = 0;
+  int unsigned tag_rounds = 0;
   fabric_reset();
   bring_up();
-  for (int round = 0; round < 6; round++) begin
+  for (int round = 0; round < 16 && (round < 6 || vector_rounds == 0 || tag_rounds == 0); round++) begin
     dv_line_t line = ras_line(512 + round);
     lse_cl_txn txn;
     logic [31:0] doubles;
@@ -843,12 +864,19 @@ task automatic test_err_filter();
     lse_report::check(doubles != 0, $sformatf("%s: no double-bit error was injected", what));
     read_record(slice_page(s), record);
     check_record_class(what, record, ClassUncorrected);
+    check_slice_syndrome(what, record, SliceSourceFilter, 1, 0, line);
+    if (record.syndrome[SyndromeVectorWord]) vector_rounds++;
+    else tag_rounds++;
     check_pins(what, 0, 1, 0);
     clear_record(slice_page(s));
 
     // the broadcast found the dirty copy, so both clusters agree
     do_req(2 % Clusters, REQ_READ_ONCE, line, txn);
   end
+  lse_report::info($sformatf("first error a vector word in %0d rounds, a tag word in %0d",
+                             vector_rounds, tag_rounds));
+  lse_report::check(vector_rounds != 0 && tag_rounds != 0,
+                    "the filter errors never met both a vector word and a tag word");
 endtask
 
 // A request leaves cluster 1 with bad header parity. Its port and every
@@ -946,8 +974,10 @@ task automatic test_err_inject();
   longint unsigned singles_all = 0;
   longint unsigned doubles_all = 0;
   longint unsigned counted_all = 0;
-  bit uncontainable_seen = 0;
   int unsigned poisoned = 0;
+  bit uncontainable[MaxSlices];
+  longint unsigned tag_doubles[MaxSlices];
+  int unsigned lost_lines[MaxSlices];
   fabric_reset();
   bring_up();
   shared_pool(64, 20000);
@@ -1014,7 +1044,9 @@ task automatic test_err_inject();
                         doubles[2],
                         record.status
                         ));
-    if (record.status[StatusUncontainable]) uncontainable_seen = 1;
+    uncontainable[s] = record.status[StatusUncontainable];
+    tag_doubles[s] = doubles[0];
+    lost_lines[s] = 0;
   end
   for (int c = 0; c < Clusters; c++) poisoned += cluster[c].poisoned_deliveries;
 
@@ -1022,11 +1054,111 @@ task automatic test_err_inject();
            singles_all, counted_all);
   $display("TARGET error injection, double-bit: %0d injected, %0d poisoned deliveries (target each poisoned or recorded)",
            doubles_all, poisoned);
-  $display("TARGET error injection, silent corruption: %0d reads with lost data, uncontainable record %0s (target none)",
-           ref_model.lost_reads, uncontainable_seen ? "present" : "absent");
-  lse_report::check(singles_all != 0, "no single-bit error was injected");
-  lse_report::check(ref_model.lost_reads == 0 || uncontainable_seen, $sformatf(
-                    "%0d reads returned data that was never written, and no uncontainable error was recorded",
-                    ref_model.lost_reads
-                    ));
+  // Data is lost only when a double-bit tag error drops a dirty way, which
+  // its slice reports uncontainable. Each such error drops one line, and the
+  // reader then gets an older value of that line from memory.
+  foreach (ref_model.lost_by_line[line]) lost_lines[home_slice(line)]++;
+  for (int s = 0; s < num_slices(Build); s++) begin
+    if (lost_lines[s] == 0) continue;
+    lse_report::info($sformatf(
+                     "slice %0d: %0d lines read with lost data, %0d double-bit tag errors, uncontainable record %0s",
+                     s, lost_lines[s], tag_doubles[s], uncontainable[s] ? "present" : "absent"));
+    lse_report::check(uncontainable[s], $sformatf(
+                      "slice %0d: %0d lines lost data and no uncontainable error was recorded", s,
+                      lost_lines[s]));
+    lse_report::check(lost_lines[s] <= tag_doubles[s], $sformatf(
+                      "slice %0d: %0d lines lost data, more than its %0d double-bit tag errors", s,
+                      lost_lines[s], tag_doubles[s]));
+  end
+  $display("TARGET error injection, silent corruption: %0d reads of %0d lines with lost data, %0d of them with a value the line never held (target none not tied to an uncontainable tag error)",
+           ref_model.lost_reads, ref_model.lost_by_line.size(), ref_model.lost_never_held);
+  lse_report::check(ref_model.lost_never_held == 0, $sformatf(
+                    "%0d reads returned a value their line never held", ref_model.lost_never_held));
+endtask
+
+// FILTER REBUILD DURING A PURGE
+// Cluster 1 goes silent while it holds a line unique and is isolated. While
+// its purge runs, lookups of a filter set whose sixteen lines clusters 2 and 3
+// hold shared break filter words with double-bit errors, so some of those
+// lines are rebuilt before the purge ends. No cluster returns dirty data for
+// them, and the isolated cluster may have owned them, so each rebuilt line
+// must be written poisoned and read poisoned until it is written again.
+task automatic test_iso_rebuild();
+  localparam int Silent = 1;
+  int unsigned timeout = 400;
+  lse_cl_txn txn;
+  dv_line_t owned = ras_line(700);
+  dv_line_t lines[$];
+  dv_line_t probe;
+  logic [31:0] value;
+  logic [31:0] doubles;
+  ras_record_t record;
+  longint unsigned isolated_at;
+  bit seen;
+  bit purge_seen;
+  bit purge_running;
+  int s;
+  int unsigned poisoned = 0;
+  fabric_reset();
+  set_timeouts(timeout);
+  bring_up();
+
+  // sixteen lines of one filter set and slice shared by clusters 2 and 3
+  lines.push_back(ras_line(768));
+  for (int j = 1; lines.size() < SfWays + 1; j++) begin
+    dv_line_t line = ras_line(768) + dv_line_t'(j) * SfSets;
+    if (home_slice(line) == home_slice(lines[0])) lines.push_back(line);
+  end
+  probe = lines.pop_back();
+  s = home_slice(probe);
+  foreach (lines[i]) begin
+    do_req(2, REQ_READ_SHARED, lines[i], txn);
+    do_req(3, REQ_READ_SHARED, lines[i], txn);
+  end
+  do_req(Silent, REQ_READ_UNIQUE, owned, txn);
+
+  // silence, then a snoop it leaves unanswered
+  cluster[Silent].silent_request = 1;
+  while (!cluster[Silent].silent && dv_cycle < max_cycles) @(posedge clk);
+  void'(cluster[0].start(REQ_READ_SHARED, owned));
+  wait_cut_off(Silent, dv_cycle + 4 * timeout + 2000, seen, isolated_at);
+  lse_report::check(seen, "the silent cluster was never isolated");
+  if (!seen) return;
+  ref_model.cluster_reset(Silent);
+  ref_model.require_poison(owned, '1);
+  foreach (lines[i]) allow_poison(lines[i]);
+  allow_poison(probe);
+
+  // filter words broken while the purge runs
+  arm_injector(s, InjFilter, InjDoubleEvery, 9);
+  for (int k = 0; k < 4; k++) do_req(0, REQ_READ_ONCE, probe, txn);
+  ras_write(slice_page(s), InjFilter + InjCtrl, '0);
+  ras_read(cluster_page(Silent), RegCpIsolation, value);
+  purge_running = value[IsoPurgeRunning];
+  ras_read(slice_page(s), InjFilter + InjDoubleCount, doubles);
+  read_record(slice_page(s), record);
+  lse_report::info($sformatf("%0d double-bit filter errors injected %0d cycles after isolation, purge %0s",
+                             doubles, dv_cycle - isolated_at, purge_running ? "running" : "done"));
+  lse_report::check(purge_running, "the purge ended before the filter errors were made");
+  lse_report::check(doubles != 0, "no double-bit filter error was injected");
+  check_record_class("filter errors during the purge", record, ClassUncorrected);
+
+  // recovery, then every line read by a cluster that holds none of them
+  wait_idle_except(Silent, 20000);
+  recover_cluster(Silent, purge_seen);
+  foreach (lines[i]) begin
+    do_req(0, REQ_READ_ONCE, lines[i], txn);
+    lse_report::check(txn.poison == 0 || txn.poison == 8'hff, $sformatf(
+                      "line %0h read with poison %02h, expected none or every granule", lines[i],
+                      txn.poison));
+    if (txn.poison != 0) poisoned++;
+  end
+  do_req(0, REQ_READ_ONCE, owned, txn);
+  lse_report::check(txn.poison == 8'hff, $sformatf(
+                    "line %0h held unique by the isolated cluster read with poison %02h", owned,
+                    txn.poison));
+  lse_report::info($sformatf("%0d of %0d shared lines read poisoned after the rebuild", poisoned,
+                             lines.size()));
+  lse_report::check(poisoned != 0, "no line rebuilt during the purge was written poisoned");
+  expect_idle_at_end = 0;
 endtask

@@ -275,6 +275,7 @@ task automatic run_test(string name);
     "err_hdr_parity": test_err_hdr_parity();
     "err_data_parity": test_err_data_parity();
     "err_inject": test_err_inject();
+    "iso_rebuild": test_iso_rebuild();
     "atom_model": test_atom_model();
     "atom_checker": test_atom_checker();
     "atom_counters": test_atom_counters();
