@@ -255,6 +255,9 @@ class lse_atomic_checker;
   // COUNTS
   int unsigned atomics_checked = 0;
   int unsigned atomics_not_served = 0;
+  int unsigned atomics_unmapped = 0;
+  int unsigned atomics_cancelled = 0;
+  bit cancelled[int unsigned];
   int unsigned exclusive_passes = 0;
   int unsigned exclusive_fails = 0;
   int unsigned stash_snoops = 0;
@@ -276,10 +279,27 @@ class lse_atomic_checker;
                       REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
   endfunction
 
-  // Only a legal atomic is executed, so only an illegal one may end with NDERR.
+  // Only a legal atomic to a slice is executed, so only an illegal one, or
+  // one that the misc node answers for an unmapped address, may end with NDERR.
+  function bit unmapped(pa_t addr);
+    resp_err_e kind;
+    return ref_model.error_window(pa_to_line(addr), kind) && kind == RESP_ERR_NDERR;
+  endfunction
+
+  // An atomic whose operand was cancelled is not performed and completes with
+  // an error.
+  function void operand_cancelled(int cluster, int unsigned txn_id);
+    cancelled[key(cluster, txn_id)] = 1;
+  endfunction
+
+  function bit cancelled_atomic(lse_txn_rec rec);
+    return op_is_atomic(rec.req.opcode) && cancelled.exists(key(rec.cluster, rec.req.txn_id));
+  endfunction
+
   function bit nderr_expected(lse_txn_rec rec);
     if (!op_is_atomic(rec.req.opcode)) return 0;
-    return !lse_atomic_model::legal(rec.req.opcode, rec.req.size, rec.req.addr[5:0]);
+    return unmapped(rec.req.addr) ||
+        !lse_atomic_model::legal(rec.req.opcode, rec.req.size, rec.req.addr[5:0]);
   endfunction
 
   function bit exclusive_fail_form(lse_txn_rec rec, rsp_flit_t flit);
@@ -524,6 +544,28 @@ class lse_atomic_checker;
                             pa_to_line(record.req.addr));
     atomics_checked++;
     lse_atomic_cov::sample_atomic(record.req, record.err);
+
+    if (cancelled.exists(key(record.cluster, record.txn_id))) begin
+      cancelled.delete(key(record.cluster, record.txn_id));
+      atomics_cancelled++;
+      lse_report::check(record.err inside {RESP_ERR_DERR, RESP_ERR_NDERR}, $sformatf(
+                        "%s: operand cancelled and the atomic completed with %s", what,
+                        record.err.name()));
+      return;
+    end
+
+    // the misc node: NDERR and zero data, poison not given by the specification
+    if (unmapped(record.req.addr)) begin
+      atomics_unmapped++;
+      lse_report::check(record.err == RESP_ERR_NDERR, $sformatf(
+                        "%s: unmapped address answered %s, expected NDERR", what,
+                        record.err.name()));
+      if (lse_atomic_model::returns_old(op))
+        lse_report::check(record.returned == '0, $sformatf(
+                          "%s: unmapped address returned data %0h, expected zero", what,
+                          record.returned[63:0]));
+      return;
+    end
     if (legal && record.err == RESP_ERR_NDERR) begin
       atomics_not_served++;
       lse_report::fail($sformatf("%s: answered NDERR, so the home did not execute the atomic",

@@ -403,6 +403,11 @@ class lse_cluster_model;
         if (state == CL_SD) set_state(txn.line, CL_SC);
       end else if (state != CL_I) set_state(txn.line, CL_I);
       ref_model.write_data_sent(index, txn.txn_id, data, '1);
+    end else if (op_is_atomic(txn.op) && cancel_atomic_data != 0) begin
+      cancel_atomic_data--;
+      push_line(DAT_WRITE_DATA_CANCEL, home, dbid, home, RESP_I, RESP_I, '0, '0, '0, '0, 0);
+      ref_model.atomics.operand_cancelled(index, txn.txn_id);
+      ref_model.write_data_sent(index, txn.txn_id, '0, '0);
     end else begin
       push_line(DAT_NON_COPY_BACK_WR_DATA, home, dbid, home, RESP_I, RESP_I, '0, txn.wdata,
                 txn.wmask, txn.wpoison, 0);

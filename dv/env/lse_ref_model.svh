@@ -371,6 +371,7 @@ class lse_ref_model;
     resp_err_e kind;
     dv_line_t  line = pa_to_line(rec.req.addr);
     if (rec.req.opcode != REQ_DVM_OP && error_window(line, kind)) return err == kind;
+    if (atomics.cancelled_atomic(rec)) return err inside {RESP_ERR_DERR, RESP_ERR_NDERR};
     if (atomics.nderr_expected(rec)) return err == RESP_ERR_NDERR;
     if (err == RESP_ERR_OK) return 1;
     if (err == RESP_ERR_EXOK) return rec.req.excl;

@@ -1037,3 +1037,176 @@ task automatic test_atom_partition();
   for (int p = 0; p < 2; p++) atom_partition_write(RegPartMask + 4 * p, 32'h0000_ffff);
   atom_watch_memory = 0;
 endtask
+
+// ATOMICS TO UNMAPPED ADDRESSES
+// With the hashed group cut to 2^47 bytes, every atomic sent above it
+// reaches the misc node, legal or not. It must end with NDERR, zero data for
+// the opcodes that return a value, and the misc node's count and last
+// address, source and opcode. A legal atomic to a slice still runs.
+localparam int unsigned AtomMiscCount = 'h100;
+localparam int unsigned AtomMiscAddrLo = 'h104;
+localparam int unsigned AtomMiscAddrHi = 'h108;
+
+task automatic test_atom_unmapped();
+  lse_cl_txn txn;
+  req_op_e ops[5] = '{REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE,
+                      REQ_ATOMIC_LOAD};
+  atomic_op_e kinds[5] = '{ATOMIC_SET, ATOMIC_ADD, ATOMIC_ADD, ATOMIC_ADD, ATOMIC_UMAX};
+  int unsigned sizes[5] = '{3, 2, 0, 5, 4};  // the last is refused by its size
+  int unsigned offsets[5] = '{'h08, 'h04, 'h07, 'h20, 'h00};
+  logic [7:0] misc_page = dev_page(misc_node_id(Build));
+  logic [31:0] count_before;
+  logic [31:0] value;
+  int unsigned sent = 0;
+  bit slverr;
+  fabric_reset();
+  for (int c = 0; c < Clusters; c++) begin
+    logic [31:0] hash = {1'b1, 13'b0, 2'(Build == BUILD_LARGE ? 3 : 1), 10'b0, 6'd47};
+    apb.write(dev_page(cluster_node_id(Build, c)), 'h200, hash, slverr);
+    lse_report::check(!slverr, $sformatf("cluster %0d hash control write failed", c));
+  end
+  bring_up();
+
+  for (int c = 0; c < Clusters; c++) begin
+    foreach (ops[i]) begin
+      dv_line_t line = pa_to_line(UnmappedBase) + dv_line_t'(64 + 8 * c + i);
+      pa_t addr = line_to_pa(line) | pa_t'(offsets[i]);
+      string what = lse_atomic_model::describe(ops[i], kinds[i], sizes[i], offsets[i], c % 2);
+      apb.read(misc_page, AtomMiscCount, count_before, slverr);
+      atom_do(c, ops[i], line, kinds[i], sizes[i], offsets[i], c % 2, ~dv_initial_line(line), txn);
+      sent++;
+      lse_report::check(txn.err == RESP_ERR_NDERR && txn.got_dbid, $sformatf(
+                        "cluster %0d %s unmapped: %s, data buffer %0s", c, what, txn.err.name(),
+                        txn.got_dbid ? "granted" : "never granted"));
+      if (op_has_comp_data(ops[i]))
+        lse_report::check(txn.beats == 2'b11 && txn.resp == RESP_I && txn.data == '0, $sformatf(
+                          "cluster %0d %s unmapped: CompData beats %02b state %s", c, what,
+                          txn.beats, txn.resp.name()));
+
+      // the misc node keeps the last unmapped request
+      apb.read(misc_page, AtomMiscCount, value, slverr);
+      lse_report::check(value == count_before + 1, $sformatf(
+                        "%s: DEFAULT_COUNT %0d, expected %0d", what, value, count_before + 1));
+      apb.read(misc_page, AtomMiscAddrLo, value, slverr);
+      lse_report::check(value == addr[31:0], $sformatf(
+                        "%s: DEFAULT_ADDR_LO %08h, expected %08h", what, value, addr[31:0]));
+      apb.read(misc_page, AtomMiscAddrHi, value, slverr);
+      lse_report::check(value[15:0] == addr[47:32] &&
+                        value[22:16] == 7'(cluster_node_id(Build, c)) &&
+                        value[29:24] == 6'(ops[i]), $sformatf(
+                        "%s: DEFAULT_ADDR_HI %08h, expected address %04h source %02h opcode %02h",
+                        what, value, addr[47:32], cluster_node_id(Build, c), ops[i]));
+    end
+  end
+
+  // a legal atomic below the cut is still executed by its slice
+  atom_do(0, REQ_ATOMIC_LOAD, atom_line(200), ATOMIC_ADD, 3, 0, 0, '1, txn);
+  lse_report::check(txn.err == RESP_ERR_OK, $sformatf("AtomicLoad to a slice answered %s",
+                                                      txn.err.name()));
+  wait_idle();
+  lse_report::check(ref_model.atomics.atomics_unmapped == sent, $sformatf(
+                    "%0d atomics to unmapped addresses checked, %0d sent",
+                    ref_model.atomics.atomics_unmapped, sent));
+  atom_summary();
+endtask
+
+// ATOMIC ON A LOST FILTER WAY
+// Sixteen lines of one filter set and slice are held dirty by clusters 1 and
+// up. Reads of another line of the set nobody holds then break filter words
+// with double-bit errors, which leaves some of the sixteen ways LOST or
+// waiting for a rebuild. Cluster 0 then runs an atomic on each line. Each
+// dirty copy must be found before the atomic runs, so the returned old values
+// and the final values must match the reference model. A snoop of the line
+// at a cluster that does not hold it shows the broadcast of a LOST way.
+task automatic test_atom_lost();
+  lse_cl_txn txn;
+  dv_line_t lines[$];
+  dv_line_t probe;
+  logic [31:0] doubles;
+  ras_record_t record;
+  int s;
+  int unsigned broadcasts = 0;
+  fabric_reset();
+  bring_up();
+  lines.push_back(atom_line(512));
+  for (int j = 1; lines.size() < SfWays + 1; j++) begin
+    dv_line_t line = atom_line(512) + dv_line_t'(j) * SfSets;
+    if (home_slice(line) == home_slice(lines[0])) lines.push_back(line);
+  end
+  probe = lines.pop_back();
+  s = home_slice(probe);
+  foreach (lines[i])
+    atom_set_line(1 + i % (Clusters - 1), lines[i], dv_initial_line(lines[i]) ^ dv_data_t'(i + 1), 3);
+
+  // break filter words of the set
+  arm_injector(s, InjFilter, InjDoubleEvery, 7);
+  for (int k = 0; k < 8; k++) do_req(0, REQ_READ_ONCE, probe, txn);
+  ras_write(slice_page(s), InjFilter + InjCtrl, '0);
+  ras_read(slice_page(s), InjFilter + InjDoubleCount, doubles);
+  read_record(slice_page(s), record);
+  lse_report::info($sformatf("%0d double-bit filter errors injected", doubles));
+  lse_report::check(doubles != 0, "no double-bit filter error was injected");
+  check_record_class("filter errors", record, ClassUncorrected);
+  clear_record(slice_page(s));
+
+  foreach (lines[i]) begin
+    int holder = 1 + i % (Clusters - 1);
+    int unsigned others_before = 0;
+    int unsigned others_after = 0;
+    dv_data_t after;
+    for (int c = 1; c < Clusters; c++) if (c != holder) others_before += cluster[c].snoops;
+    atom_do(0, REQ_ATOMIC_LOAD, lines[i], ATOMIC_ADD, 3, 8 * (i % 8), 0, '1, txn);
+    for (int c = 1; c < Clusters; c++) if (c != holder) others_after += cluster[c].snoops;
+    if (others_after != others_before) broadcasts++;
+    lse_report::check(txn.err == RESP_ERR_OK, $sformatf("AtomicLoad line %0h answered %s",
+                                                        lines[i], txn.err.name()));
+    atom_peek(0, lines[i], after);
+  end
+  lse_report::info($sformatf("%0d of %0d atomics broadcast for a LOST way", broadcasts,
+                             lines.size()));
+  lse_report::check(broadcasts != 0, "no atomic met a LOST filter way");
+  atom_summary();
+endtask
+
+// WRITEDATACANCEL OF AN ATOMIC OPERAND
+// The requester cancels the operand after the DBIDResp. The atomic must not
+// be performed, its completion must carry an error, the slice must record
+// it, and the line must serve the next atomic.
+task automatic test_atom_cancel();
+  lse_cl_txn txn;
+  req_op_e ops[3] = '{REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+  int unsigned sizes[3] = '{3, 2, 4};
+  fabric_reset();
+  bring_up();
+  foreach (ops[i]) begin
+    for (int state = 0; state < 4; state += 3) begin
+      dv_line_t line = atom_line(640 + 2 * i + state / 3);
+      dv_data_t value = dv_initial_line(line) ^ '1;
+      dv_data_t after;
+      ras_record_t record;
+      int s = home_slice(line);
+      string what = lse_atomic_model::describe(ops[i], ATOMIC_ADD, sizes[i], 0, 0);
+      atom_set_line(1, line, value, state);
+      clear_record(slice_page(s));
+      cluster[0].cancel_atomic_data = 1;
+      atom_do(0, ops[i], line, ATOMIC_ADD, sizes[i], 0, 0, '1, txn);
+      lse_report::check(cluster[0].cancel_atomic_data == 0, $sformatf(
+                        "%s: the operand was never asked for", what));
+      lse_report::check(txn.err inside {RESP_ERR_DERR, RESP_ERR_NDERR}, $sformatf(
+                        "%s with its operand cancelled completed with %s", what, txn.err.name()));
+      atom_peek(2, line, after);
+      lse_report::check(after == value, $sformatf("%s with its operand cancelled changed line %0h",
+                                                  what, line));
+      read_record(slice_page(s), record);
+      lse_report::check(record.status[0], $sformatf(
+                        "%s with its operand cancelled left no error record at slice %0d", what, s));
+      clear_record(slice_page(s));
+      atom_do(3, REQ_ATOMIC_LOAD, line, ATOMIC_ADD, 3, 0, 0, dv_data_t'(1), txn);
+      lse_report::check(txn.err == RESP_ERR_OK, $sformatf(
+                        "AtomicLoad after the cancelled %s answered %s", what, txn.err.name()));
+    end
+  end
+  lse_report::check(ref_model.atomics.atomics_cancelled == 6, $sformatf(
+                    "%0d cancelled atomics checked, 6 sent", ref_model.atomics.atomics_cancelled));
+  atom_summary();
+endtask

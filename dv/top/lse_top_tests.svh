@@ -288,6 +288,9 @@ task automatic run_test(string name);
     "atom_illegal": test_atom_illegal();
     "atom_stash": test_atom_stash();
     "atom_partition": test_atom_partition();
+    "atom_unmapped": test_atom_unmapped();
+    "atom_lost": test_atom_lost();
+    "atom_cancel": test_atom_cancel();
     default: begin
       bit found;
       run_io_test(name, found);
