@@ -10,6 +10,8 @@ task automatic run_cov_test(string name, output bit found);
     "unmapped_ops": test_unmapped_ops();
     "dvm_flood": test_dvm_flood();
     "unit_counters": test_unit_counters();
+    "cov_snoops": test_cov_snoops();
+    "cov_mem_write_errors": test_cov_mem_write_errors();
     default: found = 0;
   endcase
 endtask
@@ -818,4 +820,188 @@ task automatic test_unit_counters();
     expect_reg(io_home_page(), io_home_counters[i], 0, "I/O home counter after a write");
   end
   check_traffic(8);
+endtask
+
+// SNOOPS BY HOLDER STATE
+// Cluster 0 holds a fresh line in one state (cluster 1 helps to make SC and
+// SD), and cluster 2 sends one request that snoops it. For state I, cluster 0
+// holds the line UC or SC and sends Evict while its sends are held, so the
+// snoop finds it in I with the Evict still queued.
+localparam int unsigned CovLineBase = 30000;
+localparam int CovHolder = 0;
+localparam int CovHelper = 1;
+localparam int CovRequester = 2;
+
+int unsigned cov_next_line = 0;
+int unsigned cov_cases = 0;
+int unsigned cov_setup_missed = 0;
+
+function automatic dv_line_t cov_line();
+  cov_next_line++;
+  return mem_line(CovLineBase + cov_next_line);
+endfunction
+
+// Leaves the line in the given state at the holder, and returns 0 when the
+// models took another path (a forward that passed the dirty line home).
+task automatic cov_hold(dv_line_t line, cl_state_e state, output bit ok);
+  lse_cl_txn txn;
+  case (state)
+    CL_UC: do_req(CovHolder, REQ_READ_UNIQUE, line, txn);
+    CL_UD: begin
+      do_req(CovHolder, REQ_READ_UNIQUE, line, txn);
+      cluster[CovHolder].local_store(line);
+    end
+    CL_SC: begin
+      do_req(CovHolder, REQ_READ_SHARED, line, txn);
+      do_req(CovHelper, REQ_READ_SHARED, line, txn);
+    end
+    CL_SD: begin
+      do_req(CovHolder, REQ_READ_UNIQUE, line, txn);
+      cluster[CovHolder].local_store(line);
+      do_req(CovHelper, REQ_READ_SHARED, line, txn);
+    end
+    default: ;
+  endcase
+  ok = cluster[CovHolder].state_of(line) == state;
+endtask
+
+// One request of cluster 2 against the holder's state. With race set, the
+// holder evicts its copy first and its sends are held until it has taken a
+// snoop, or for 300 cycles.
+task automatic cov_case(cl_state_e state, bit race, req_op_e op, bit exclusive = 0);
+  dv_line_t line = cov_line();
+  lse_cl_txn txn;
+  lse_cl_txn evict;
+  int unsigned snoops_before;
+  longint unsigned deadline;
+  bit ok;
+  cov_hold(line, state, ok);
+  if (!ok) begin
+    cov_setup_missed++;
+    return;
+  end
+  cov_cases++;
+  if (race) begin
+    cluster[CovHolder].send_stall_pct = 100;
+    evict = cluster[CovHolder].start(REQ_EVICT, line);
+  end
+  snoops_before = cluster[CovHolder].snoops;
+  if (exclusive) txn = cluster[CovRequester].start_exclusive(op, line, 1);
+  else if (op_is_atomic(op))
+    txn = cluster[CovRequester].start_atomic(op, line, ATOMIC_ADD, 3, 8, 0, '1);
+  else txn = cluster[CovRequester].start(op, line);
+  if (race) begin
+    deadline = dv_cycle + 300;
+    while (cluster[CovHolder].snoops == snoops_before && dv_cycle < deadline) @(posedge clk);
+    cluster[CovHolder].send_stall_pct = 0;
+  end
+  deadline = dv_cycle + 20000;
+  while (!(txn.done && (!race || evict.done)) && dv_cycle < deadline) @(posedge clk);
+  lse_report::check(txn.done && (!race || evict.done), $sformatf(
+                    "%s from cluster %0d against %s%s did not complete", op.name(), CovRequester,
+                    state.name(), race ? " evicted" : ""));
+  if (!txn.done) end_of_test();
+endtask
+
+// An I/O read of one line against the holder's state, through bridge port 0.
+task automatic cov_io_case(cl_state_e state, bit race);
+  dv_line_t line = cov_line();
+  lse_cl_txn evict;
+  lse_io_burst burst;
+  int unsigned snoops_before;
+  longint unsigned deadline;
+  bit ok;
+  cov_hold(line, state, ok);
+  if (!ok) begin
+    cov_setup_missed++;
+    return;
+  end
+  cov_cases++;
+  if (race) begin
+    cluster[CovHolder].send_stall_pct = 100;
+    evict = cluster[CovHolder].start(REQ_EVICT, line);
+  end
+  snoops_before = cluster[CovHolder].snoops;
+  burst = io[0].read(make_ax(line_to_pa(line), 1, 5, AxiBurstIncr, 0));
+  if (race) begin
+    deadline = dv_cycle + 300;
+    while (cluster[CovHolder].snoops == snoops_before && dv_cycle < deadline) @(posedge clk);
+    cluster[CovHolder].send_stall_pct = 0;
+    cluster[CovHolder].wait_done(evict);
+  end
+  io_wait(0, burst);
+endtask
+
+task automatic test_cov_snoops();
+  cl_state_e held[4] = '{CL_UC, CL_UD, CL_SC, CL_SD};
+  req_op_e reads[4] = '{REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_ONCE};
+  fabric_reset();
+  bring_up();
+
+  foreach (held[s]) begin
+    foreach (reads[r]) cov_case(held[s], 0, reads[r]);
+    cov_case(held[s], 0, REQ_READ_UNIQUE);
+    cov_case(held[s], 0, REQ_CLEAN_SHARED);
+    cov_case(held[s], 0, REQ_CLEAN_INVALID);
+    cov_case(held[s], 0, REQ_MAKE_UNIQUE);
+    cov_case(held[s], 0, REQ_WRITE_UNIQUE_PTL);
+    cov_case(held[s], 0, REQ_WRITE_UNIQUE_FULL);
+    cov_case(held[s], 0, REQ_ATOMIC_LOAD);
+    for (int r = 0; r < 3; r++) cov_case(held[s], 0, reads[r], 1);
+    if (!is_dirty(held[s])) cov_case(held[s], 0, REQ_MAKE_INVALID);
+  end
+
+  // the holder in I with its Evict queued
+  for (int s = 0; s < 4; s += 2) begin
+    foreach (reads[r]) cov_case(held[s], 1, reads[r]);
+    cov_case(held[s], 1, REQ_READ_UNIQUE);
+    cov_case(held[s], 1, REQ_CLEAN_SHARED);
+    cov_case(held[s], 1, REQ_CLEAN_INVALID);
+    cov_case(held[s], 1, REQ_MAKE_INVALID);
+    cov_case(held[s], 1, REQ_MAKE_UNIQUE);
+    cov_case(held[s], 1, REQ_ATOMIC_LOAD);
+    for (int r = 0; r < 3; r++) cov_case(held[s], 1, reads[r], 1);
+  end
+
+  // I/O reads
+  foreach (held[s]) cov_io_case(held[s], 0);
+  cov_io_case(CL_UC, 1);
+  cov_io_case(CL_SC, 1);
+
+  // a read with nothing held, and ReadNoSnp of a cacheable line
+  cov_case(CL_I, 0, REQ_READ_CLEAN);
+  cov_case(CL_I, 0, REQ_READ_NOT_SHARED_DIRTY);
+  cov_case(CL_I, 0, REQ_READ_NO_SNP);
+  wait_idle();
+  io_wait_idle();
+  lse_report::info($sformatf("%0d cases run, %0d skipped because the setup took another path",
+                             cov_cases, cov_setup_missed));
+  lse_report::check(cov_setup_missed * 10 <= cov_cases, $sformatf(
+                    "%0d of %0d setups took another path", cov_setup_missed, cov_cases));
+  check_traffic(cov_cases);
+endtask
+
+// MEMORY WRITE ERRORS
+// A WriteUniqueFull goes to memory, which answers SLVERR or DECERR. The next
+// read of the line must carry the error, and a second full write clears it.
+task automatic test_cov_mem_write_errors();
+  lse_cl_txn txn;
+  fabric_reset();
+  bring_up();
+  for (int l = 0; l < 4; l++) begin
+    dv_line_t line = mem_line(CovLineBase + 900 + l);
+    logic [1:0] resp = l % 2 ? AxiRespDecErr : AxiRespSlvErr;
+    for (int i = 0; i < MemPorts; i++) mem[i].inject_write_error(line, resp);
+    do_req(l % Clusters, REQ_WRITE_UNIQUE_FULL, line, txn);
+    repeat (200) @(posedge clk);
+    do_req((l + 1) % Clusters, REQ_READ_ONCE, line, txn);
+    lse_report::check(txn.poison != 0 || txn.err == RESP_ERR_DERR, $sformatf(
+                      "line %0h read after a write answered %0d came back clean", line, resp));
+    do_req((l + 2) % Clusters, REQ_WRITE_UNIQUE_FULL, line, txn);
+    repeat (200) @(posedge clk);
+    do_req((l + 3) % Clusters, REQ_READ_ONCE, line, txn);
+    lse_report::check(txn.poison == 0 && txn.err == RESP_ERR_OK, $sformatf(
+                      "line %0h still fails after a good full write", line));
+  end
+  check_traffic(16);
 endtask

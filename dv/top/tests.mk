@@ -22,7 +22,7 @@ TOP_TESTS += atom_model atom_checker atom_counters atom_cas_lock excl_loop atom_
 TOP_TESTS += iso_recovery iso_stall iso_dct err_single err_double_data err_tag_clean err_tag_dirty \
   err_filter err_hdr_parity err_data_parity err_inject
 TOP_TESTS += home_map req_map xp_counters xp_unroutable slice_regs unmapped_ops dvm_flood \
-  unit_counters
+  unit_counters cov_snoops cov_mem_write_errors
 
 # Tests expected to pass now. A test joins this list once it passes and stays.
 TOP_TESTS_PASSING := startup unmapped link domain dvm_sync coherent sharing evict_wb retry \
