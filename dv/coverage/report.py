@@ -66,8 +66,11 @@ def read_exclusions(path):
 
     A pattern is a file glob, a file with a line or line range (FILE:10-20),
     or a file with a function name (FILE@NAME) for the body of that function.
+    A pattern that starts with "cover:" names cover point bins instead, as a
+    glob over GROUP.BIN, and goes to the second list.
     """
     rows = []
+    bins = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             if not line.strip() or line.startswith("#"):
@@ -76,6 +79,9 @@ def read_exclusions(path):
             if len(parts) < 2 or not parts[-1].strip():
                 raise SystemExit(f"{path}:{number}: exclusion without a reason")
             pattern = parts[0]
+            if pattern.startswith("cover:"):
+                bins.append([pattern[len("cover:"):], 0])
+                continue
             first, last = 0, sys.maxsize
             match = re.match(r"^(.*):(\d+)(?:-(\d+))?$", pattern)
             function = re.match(r"^(.*)@(\w+)$", pattern)
@@ -91,7 +97,7 @@ def read_exclusions(path):
                     continue
                 first, last = span
             rows.append((pattern, first, last))
-    return rows
+    return rows, bins
 
 
 def excluded(path, line, exclusions):
@@ -125,7 +131,7 @@ def main():
         print("coverage: 0 passed, 1 failed")
         return 1
     points, details = read_points(args.data)
-    exclusions = read_exclusions(args.exclusions)
+    exclusions, bin_exclusions = read_exclusions(args.exclusions)
     print(f"{len(args.data)} coverage data files, {len(points)} points")
 
     # RTL LINES AND BRANCHES
@@ -157,6 +163,7 @@ def main():
     branches_hit = sum(count > 0 for count in branches.values())
     sections = 0
     missing = []
+    contradicted = []
     if line_hits:
         sections += 1
     else:
@@ -202,26 +209,50 @@ def main():
         sections += 1
         bins_total = sum(len(bins) for bins in groups.values())
         bins_hit = sum(count > 0 for bins in groups.values() for _, count in bins)
+        excluded_bins = []
         print(f"{'covergroup':20} {'bins hit':>12}")
         for group in sorted(groups):
             hit = sum(count > 0 for _, count in groups[group])
             print(f"{group:20} {hit:5}/{len(groups[group]):<5} {percent(hit, len(groups[group])):5.1f}%")
+        for group in sorted(groups):
+            for name, count in sorted(groups[group]):
+                for row in bin_exclusions:
+                    if fnmatch.fnmatchcase(f"{group}.{name}", row[0]):
+                        row[1] += 1
+                        excluded_bins.append((f"{group}.{name}", count))
+                        break
+        excluded_names = {name for name, _ in excluded_bins}
         print(f"cover points: {bins_hit}/{bins_total} bins hit = {percent(bins_hit, bins_total):.1f}%")
+        counted = bins_total - len(excluded_bins)
+        counted_hit = bins_hit - sum(count > 0 for _, count in excluded_bins)
+        print(f"cover points less {len(excluded_bins)} excluded: {counted_hit}/{counted} bins hit"
+              f" = {percent(counted_hit, counted):.1f}%")
+        for pattern, matched in bin_exclusions:
+            if not matched:
+                contradicted.append(f"exclusion cover:{pattern} matches no bin")
+        for name, count in excluded_bins:
+            if count:
+                contradicted.append(f"{name} was hit {count} times")
         print("unhit cover points:")
         for group in sorted(groups):
             for name, count in sorted(groups[group]):
-                if not count:
+                if not count and f"{group}.{name}" not in excluded_names:
                     print(f"  {group}.{name}")
+        print("excluded cover points:")
+        for name, _ in excluded_bins:
+            print(f"  {name}")
     else:
         missing.append("cover points")
 
     print()
     for section in missing:
         print(f"report section missing: {section}")
+    for text in contradicted:
+        print(f"exclusion contradicted: {text}")
     if missed:
         print(f"targets missed: {', '.join(missed)}")
-    print(f"coverage: {sections} passed, {len(missing)} failed")
-    return 1 if missing else 0
+    print(f"coverage: {sections} passed, {len(missing) + len(contradicted)} failed")
+    return 1 if missing or contradicted else 0
 
 
 if __name__ == "__main__":
