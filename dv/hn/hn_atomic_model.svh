@@ -674,6 +674,7 @@ class hn_atomic_agent;
     line_data_t ret[$];
     line_poison_t ret_poison[$];
     bit changed = 0;
+    bit cancelled = 0;
     bit read_last = 0;
     batch.pending--;
     if (batch.pending != 0) return;
@@ -710,14 +711,17 @@ class hn_atomic_agent;
         continue;
       end
       if (t.cancel) begin
-        // Not performed, and its returned data is not checked. The CompDBIDResp of
-        // AtomicStore leaves before the operand, so only a CompData can carry the error.
+        // Not performed. The CompDBIDResp of AtomicStore leaves before the
+        // operand, so only a CompData can carry the error.
         if (t.op != REQ_ATOMIC_STORE)
-          hn_report::check(t.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}, $sformatf(
-                           "%s: cancelled, CompData error %s, expected DERR or NDERR",
-                           what,
-                           t.resp_err.name()
-                           ));
+          hn_report::check(
+              t.resp_err == RESP_ERR_NDERR && t.data == '0 && t.poison == '1, $sformatf(
+              "%s: cancelled, CompData error %s poison %02h, expected NDERR, zero data and full poison",
+              what,
+              t.resp_err.name(),
+              t.poison
+              ));
+        cancelled = 1;
         cancelled_checked++;
         env.count("atomic cancelled");
         continue;
@@ -748,8 +752,8 @@ class hn_atomic_agent;
       else atomics_checked++;
       env.count(t.bytes == 0 ? "atomic refused" : {"atomic ", t.op.name()});
     end
-    if (!changed) return;
-    env.ref_model.set_value(txn.line, data, poison);
+    if (!changed && !cancelled) return;
+    if (changed) env.ref_model.set_value(txn.line, data, poison);
     if (read_last) return;
     foreach (env.requesters[r])
     hn_report::check(

@@ -1376,8 +1376,8 @@ endtask
 
 // WRITEDATACANCEL OF AN OPERAND
 // Every atomic opcode cancels its operand, on a line no cluster holds and on a
-// line dirty at another cluster. The atomic is not performed, its CompData
-// carries an error and the error is recorded. Eight cancels at once follow,
+// line dirty at another cluster. The atomic is not performed, its CompData is
+// NDERR with zero data and full poison, and one record of source 2 is made. Eight cancels at once follow,
 // then eight atomics whose operands must all be held at once, and a tracker
 // filled with reads of every class.
 task test_atomic_cancel();
@@ -1390,7 +1390,10 @@ task test_atomic_cancel();
   longint unsigned first_answer;
   int unsigned early_dbids = 0;
   int unsigned most_in_use = 0;
+  int unsigned cancels = 0;
+  logic [31:0] address;
   cfg_write(12'h080, 32'h1);
+  cfg_write(12'h24c, 32'h0);
 
   // one at a time
   foreach (ops[i]) begin
@@ -1409,9 +1412,20 @@ task test_atomic_cancel();
       hn_report::check(txn.done, {what, ": not complete"});
       run(20);
       cfg_read(12'h080, status);
+      cfg_read(12'h084, address);
       cfg_read(12'h08c, syndrome);
-      hn_report::check(status[0], $sformatf("%s: no error recorded, ERR_STATUS %08h", what, status));
-      hn_report::note($sformatf("%s: ERR_STATUS %08h ERR_SYNDROME %08h", what, status, syndrome));
+      hn_report::check(
+          status[0] && !status[1] && status[2] && status[5:4] == 2'd2 &&
+                         address == 32'(addr_of(line) + offset) && syndrome == 32'h0002_0005,
+          $sformatf(
+          "%s: ERR_STATUS %08h ERR_ADDR_LO %08h ERR_SYNDROME %08h, expected one uncorrected record of source 2 cause 5 at %08h",
+          what,
+          status,
+          address,
+          syndrome,
+          32'(addr_of(line) + offset)
+          ));
+      cfg_expect(12'h24c, 32'(++cancels), "PROTOCOL_ERRORS after the cancels");
       cfg_write(12'h080, 32'h1);
       read_back('{line});
     end
@@ -1425,6 +1439,9 @@ task test_atomic_cancel();
   wait_idle();
   run(20);
   cfg_expect(12'h240, 32'h0001_0000, "STATUS after eight cancels", 32'h0001_00ff);
+  cfg_read(12'h24c, status);
+  hn_report::check(status == 32'(cancels + 8), $sformatf(
+                   "PROTOCOL_ERRORS %0d after %0d cancels", status, cancels + 8));
   cfg_write(12'h080, 32'h1);
   read_back(lines);
 

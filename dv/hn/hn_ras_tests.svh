@@ -399,9 +399,11 @@ endtask
 // ATOMICS ON A LOST OR PENDING WAY
 // An atomic finds its line's filter way waiting for a rebuild, or misses a set
 // whose way of the line became LOST, while a cluster may hold the line dirty.
-// It must snoop every cluster, its requester too, before the ALU runs, so the
-// old value comes from the dirty copy. The atomic model checks the old and
-// new values, and no cluster may hold the line afterwards. The holders are SC
+// It must send SnpCleanInvalid to every cluster, its requester too, and run
+// the ALU once every answer is in, so the old value comes from the dirty copy.
+// The atomic model checks the old and new values, and no cluster may hold the
+// line afterwards. A pending way that found no dirty copy is rebuilt by the
+// maintenance entry after the atomic, and one that did is freed. The holders are SC
 // at clusters 1 and 2 (holding 0), SD at 1 with SC at 2 and 3 (holding 1), or
 // UD at 1 alone (holding 2), whose value the system cache has never seen.
 task broadcast_atomic_case(bit lost, int holding, int r, req_op_e op, atomic_op_e atomic_op,
@@ -454,8 +456,10 @@ task broadcast_atomic_case(bit lost, int holding, int r, req_op_e op, atomic_op_
     int opcode;
     longint unsigned snooped = snoop_to(q, w, start, opcode);
     longint unsigned answered = snoop_answer_in(q, start);
+    longint unsigned rebuilt = first_event(
+        1, 2, requesters[q].id, int'(SNP_CLEAN_INVALID), start, tracker_entries - 1);
     hn_report::check(
-        snooped != 0 && opcode inside {SNP_CLEAN_INVALID, SNP_UNIQUE}, $sformatf(
+        snooped != 0 && opcode == SNP_CLEAN_INVALID, $sformatf(
         "%s: %s got snoop opcode 0x%0h, expected SnpCleanInvalid of the broadcast",
         what,
         requesters[q].name,
@@ -469,10 +473,13 @@ task broadcast_atomic_case(bit lost, int holding, int r, req_op_e op, atomic_op_
         requesters[q].name,
         answered
         ));
-    hn_report::check(
-        first_event(1, 2, requesters[q].id, int'(SNP_CLEAN_INVALID), start, tracker_entries - 1
-        ) == 0, $sformatf(
-        "%s: maintenance entry snooped %s before the atomic", what, requesters[q].name));
+    if (holding != 0 || lost)
+      hn_report::check(rebuilt == 0, $sformatf(
+                       "%s: maintenance entry snooped %s", what, requesters[q].name));
+    else
+      hn_report::check(rebuilt == 0 || rebuilt > done_cycle, $sformatf(
+                       "%s: maintenance entry snooped %s before the atomic completed", what,
+                       requesters[q].name));
     hn_report::check(
         requesters[q].state_of(w) == ST_I, $sformatf(
         "%s: %s keeps %s after the atomic", what, requesters[q].name,
