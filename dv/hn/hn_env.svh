@@ -610,6 +610,7 @@ class hn_env;
         run_more_tests(name, known);
         if (!known) run_atomic_tests(name, known);
         if (!known) run_ras_tests(name, known);
+        if (!known) run_cam_tests(name, known);
         if (!known) hn_report::fail({"unknown test ", name});
       end
     endcase
@@ -982,4 +983,5 @@ class hn_env;
   `include "hn_tests.svh"
   `include "hn_atomic_tests.svh"
   `include "hn_ras_tests.svh"
+  `include "hn_cam_tests.svh"
 endclass

@@ -23,13 +23,17 @@ HNV_ATOMIC := atomic_ops atomic_bounds atomic_refused atomic_holders atomic_pois
   atomic_parallel atomic_same_line atomic_read_order atomic_victim atomic_zero_partition \
   atomic_retry excl_pairs excl_race stash_targets partition_registers partition_fills
 HNV_PASS += $(HNV_ATOMIC)
+
+# serialization against victim releases
+HNV_CAM := victim_release_alloc
+HNV_PASS += $(HNV_CAM)
 HNV_ALL := $(HNV_PASS) $(HNV_MORE)
 HNV_LARGE := random
 
 UNIT_TESTS += test-hn
 MATRIX_TESTS += test-hn-all test-hn-bench
 
-.PHONY: test-hn test-hn-all test-hn-bench test-hn-atomic-slice
+.PHONY: test-hn test-hn-all test-hn-bench test-hn-atomic-slice test-hn-cam
 
 # $(call hnv_sim,FILELIST,TEST,LOG,PARAMS): one run in the simulator; a non-zero
 # exit adds a failed count, so a crash or a fired assertion is never a pass
@@ -81,6 +85,11 @@ test-hn:
 # the atomic, exclusive, stash and partition tests alone, for the mutants
 test-hn-atomic-slice:
 	$(call hnv_sim_suite,$(HNV_ATOMIC))
+	@bash dv/bin/log_summary.sh $(HNV_LOGS)/hn_*.log
+
+# the serialization tests alone, for the mutants
+test-hn-cam:
+	$(call hnv_sim_suite,$(HNV_CAM))
 	@bash dv/bin/log_summary.sh $(HNV_LOGS)/hn_*.log
 
 test-hn-all:
