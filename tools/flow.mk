@@ -2,7 +2,11 @@
 # refers to these variables only.
 
 SIM := poppy sim
-SIM_FLAGS := --timescale 1ns/1ps
+# Runs of one testbench differ in plusargs and seed only, so they share one
+# compiled image from the cache. Poppy checks the sources against the entry
+# and compiles again when any of them changed.
+SIM_CACHE := $(abspath $(BUILD_DIR))/sim-cache
+SIM_FLAGS := --timescale 1ns/1ps --cache $(SIM_CACHE)
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 
 # $(call sim_run,SOURCES,TOP,SEED)
