@@ -167,7 +167,8 @@ def run_one(row, args):
 
 def run(args):
     os.makedirs(args.build, exist_ok=True)
-    rows = [row for row in read_table() if not args.unit or row["unit"] in args.unit]
+    rows = [row for row in read_table()
+            if (not args.unit or row["unit"] in args.unit) and (not args.id or row["id"] in args.id)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, args), rows))
     waived = read_waivers()
@@ -198,6 +199,7 @@ def main():
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit", nargs="*")
+    run_parser.add_argument("--id", nargs="*")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
