@@ -23,6 +23,6 @@ tool-versions:
 
 # Every tool the checks call must be present; a missing one fails the run.
 tool-check:
-	@for tool in poppy gatesyn verilator verilator_coverage slang sby yosys python3 timeout; do \
+	@for tool in poppy gatesyn verilator verilator_coverage slang sby yosys yosys-abc yices-smt2 python3 timeout; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
