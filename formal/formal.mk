@@ -1,4 +1,4 @@
-# Formal proofs: every .sby under formal/ is one proof.
+# Formal proofs: every .sby in a folder of formal/ is one proof of CI.
 
 BUILD_DIR ?= build
 FORMAL_BUILD := $(BUILD_DIR)/formal
@@ -8,24 +8,45 @@ FORMAL_RESULTS := $(foreach p,$(FORMAL_PROOFS),$(FORMAL_BUILD)/$(notdir $(p:.sby
 # machine was overloaded, so the limit leaves room for that.
 FORMAL_TIMEOUT ?= 1800
 
-.PHONY: formal formal-force
+.PHONY: formal formal-full formal-force
 
-# A proof passes only on a PASS from the prover. A counterexample, an induction
-# step that fails, an error or a time-out counts as a failure.
+# $(call formal_table,RESULTS,LOG): the result lines under a heading, then the
+# count. A proof passes only on a PASS from the prover. A counterexample, an
+# induction step that fails, an error or a time-out counts as a failure.
+define formal_table
+  mkdir -p $(dir $(2)); \
+  { printf '%-24s %-16s %-34s %7s  %s\n' proof engine depth time verdict; \
+    cat $(1); \
+    passed=$$(grep -c ' PASS$$' $(1) /dev/null | awk -F: '{ n += $$2 } END { print n }'); \
+    total=$$(echo $(1) | wc -w); \
+    echo "$$passed passed, $$((total - passed)) failed"; } | tee $(2); \
+  ! grep -qv ' PASS$$' $(1)
+endef
+
 formal: $(FORMAL_RESULTS)
-	@mkdir -p $(BUILD_DIR)/logs
-	@{ printf '%-24s %-16s %-26s %7s  %s\n' proof engine depth time verdict; \
-	  cat $(FORMAL_RESULTS); \
-	  passed=$$(grep -c ' PASS$$' $(FORMAL_RESULTS) /dev/null | awk -F: '{ n += $$2 } END { print n }'); \
-	  total=$$(echo $(FORMAL_RESULTS) | wc -w); \
-	  echo "$$passed passed, $$((total - passed)) failed"; } | tee $(BUILD_DIR)/logs/formal.log
-	@! grep -qv ' PASS$$' $(FORMAL_RESULTS)
+	@$(call formal_table,$(FORMAL_RESULTS),$(BUILD_DIR)/logs/formal.log)
 
 $(FORMAL_BUILD)/%.result: formal-force
 	@mkdir -p $(FORMAL_BUILD)
 	@formal/prove.sh $(filter %/$*.sby,$(FORMAL_PROOFS)) $(FORMAL_BUILD)/$* $(FORMAL_TIMEOUT) > $@
 
 formal-force:
+
+# FULL DEPTHS
+# Outside CI. A proof that CI runs bounded, or at a smaller depth, has its full
+# form in formal/<folder>/full/ under the same name, and the folder's
+# targets.mk gives it the target formal-<folder>-full with formal_full_results.
+FORMAL_FULL_BUILD := $(FORMAL_BUILD)/full
+FORMAL_FULL_PROOFS := $(sort $(wildcard formal/*/full/*.sby))
+formal_full_results = $(foreach p,$(filter formal/$(1)/full/%,$(FORMAL_FULL_PROOFS)), \
+  $(FORMAL_FULL_BUILD)/$(notdir $(p:.sby=)).result)
+
+formal-full: $(foreach p,$(FORMAL_FULL_PROOFS),$(FORMAL_FULL_BUILD)/$(notdir $(p:.sby=)).result)
+	@$(call formal_table,$^,$(BUILD_DIR)/logs/formal-full.log)
+
+$(FORMAL_FULL_BUILD)/%.result: formal-force
+	@mkdir -p $(FORMAL_FULL_BUILD)
+	@formal/prove.sh $(filter %/$*.sby,$(FORMAL_FULL_PROOFS)) $(FORMAL_FULL_BUILD)/$* $(FORMAL_TIMEOUT) > $@
 
 # LINT
 FORMAL_LINT_TOPS := lse_fifo_formal:formal/common/lse_fifo_formal.sv \

@@ -45,10 +45,14 @@ fi
 
 # RESULT LINE
 case "$mode" in
-  prove) reach="proved unbounded" ;;
+  prove)
+    reach="proved unbounded"
+    # k-induction states its depth, PDR has none
+    case "$engine" in smtbmc*) reach="$reach, induction depth ${depth:-20}" ;; esac
+    ;;
   bmc) reach="bounded to depth ${depth:-20}" ;;
   cover) reach="covered within depth ${depth:-20}" ;;
   *) reach="mode ${mode:-unknown}" ;;
 esac
 [ "$verdict" = PASS ] || reach=${reach/proved unbounded/unbounded proof}
-printf '%-24s %-16s %-26s %5s s  %s\n' "$name" "$engine" "$reach" "$seconds" "$verdict"
+printf '%-24s %-16s %-34s %5s s  %s\n' "$name" "$engine" "$reach" "$seconds" "$verdict"

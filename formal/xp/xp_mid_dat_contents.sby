@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 6
+depth 4
 
 [engines]
 smtbmc yices
