@@ -224,6 +224,12 @@ Measured with ``make -j4 formal`` on a shared 8-core host that was running
 other jobs, so the times are upper bounds. The times of all proofs add up to
 about 10 minutes, and the longest proof took 3 minutes.
 
+The times below are those of the full forms. CI now runs the two RSP contents
+proofs bounded to depth 6 and the DAT contents check to depth 4 (``make
+formal``), and ``make formal-xp-full`` runs the forms in the table from
+``formal/xp/full``. The three bounded runs took 95 s of CPU time together on
+the shared host.
+
 .. list-table::
    :header-rows: 1
 
