@@ -6,9 +6,12 @@ DV_JOBS ?= $(CI_JOBS)
 DV_TIMEOUT ?= 1800
 # Half the cores build, because each compiler of the testbench can take 2 GB.
 DV_BUILD_JOBS ?= $(shell echo $$(( ($(CI_JOBS) + 1) / 2 )))
-DV_RUN = DV_BUILD=$(DV_BUILD) COVERAGE_DIR=$(COVERAGE_DATA) VERILATOR_JOBS=$(DV_BUILD_JOBS) \
-  TEST_JOBS=$(DV_JOBS) TEST_TIMEOUT=$(DV_TIMEOUT) SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" \
-  bash dv/top/run_tests.sh
+DV_ENV = DV_BUILD=$(DV_BUILD) COVERAGE_DIR=$(COVERAGE_DATA) VERILATOR_JOBS=$(DV_BUILD_JOBS) \
+  TEST_TIMEOUT=$(DV_TIMEOUT) SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)"
+DV_RUN = $(DV_ENV) TEST_JOBS=$(DV_JOBS) bash dv/top/run_tests.sh
+# One simulator run at a time, so that the later runs start from the image
+# that the first one left in the simulator's cache.
+DV_RUN_SERIAL = $(DV_ENV) TEST_JOBS=1 bash dv/top/run_tests.sh
 
 # The first five need no home slice.
 TOP_TESTS_BASIC := startup discovery unmapped link domain
@@ -85,7 +88,7 @@ ifneq ($(strip $(TOP_TESTS_PASSING)),)
 	@$(DV_RUN) small verilator $(DV_SEED) $(TOP_TESTS_LONG) \
 	  $(filter-out $(TOP_TESTS_LONG),$(TOP_TESTS_PASSING)) | tee $(DV_SUMMARY)/small_verilator.log || true
 	@RANDOM_START="$(call SIM_RANDOM_START,7,lse_noc_small)" \
-	  $(DV_RUN) small sim 7 startup random_init | tee $(DV_SUMMARY)/small_random_start.log || true
+	  $(DV_RUN_SERIAL) small sim 7 startup random_init | tee $(DV_SUMMARY)/small_random_start.log || true
 	@$(DV_RUN) large sim $(DV_SEED) random | tee $(DV_SUMMARY)/large_sim.log || true
 endif
 	@bash dv/bin/log_summary.sh $(DV_SUMMARY)/*.log
@@ -108,3 +111,15 @@ test-top-all:
 	@bash dv/bin/log_summary.sh $(DV_SUMMARY)/*.log
 
 test-top-coverage: coverage
+
+# Small-build tests in the simulator alone, named by mutant rows of the top
+# level: the start, and the error groups of a slice and a cluster page.
+TOP_UNIT_TESTS := startup err_single iso_stall
+
+.PHONY: test-top-unit
+
+test-top-unit:
+	@mkdir -p $(DV_SUMMARY)
+	@rm -f $(DV_SUMMARY)/unit.log
+	@$(DV_RUN_SERIAL) small sim $(DV_SEED) $(TOP_UNIT_TESTS) | tee $(DV_SUMMARY)/unit.log || true
+	@bash dv/bin/log_summary.sh $(DV_SUMMARY)/unit.log
