@@ -142,9 +142,15 @@ test: $(UNIT_TESTS)
 # MUTANTS
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy
 # of the tree and run against its named test, which must fail.
+# A mutant's run names its own file list (BUILD_CHECK_FILES) and waivers of
+# the unit stubs in it (BUILD_CHECK_WAIVERS), see dv/mutants/README.rst.
+BUILD_CHECK_FILES ?= rtl/lse_noc_small.f
+BUILD_CHECK_WAIVERS ?=
+
 build-check:
-	@slang -q --top lse_noc_small -f rtl/lse_noc_small.f
-	@verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/lse_noc_small.f --top-module lse_noc_small
+	@slang -q --top lse_noc_small -f $(BUILD_CHECK_FILES)
+	@verilator --lint-only -Wall $(LINT_WAIVERS) $(BUILD_CHECK_WAIVERS) -f $(BUILD_CHECK_FILES) \
+	  --top-module lse_noc_small
 
 MUTANT_JOBS ?= $(CI_JOBS)
 

@@ -41,6 +41,100 @@ NOT_LOGIC = re.compile(
 CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|crd|credit|grant|full|empty|busy|hit|req)\w*\b")
 
 
+# UNIT STUBS
+# A one-line fault changes no port, and every lint finding falls in a module,
+# so the build check of a fault inside a unit lints that unit in the small
+# build with every other unit cut down to its ports. Each stubbed unit keeps its
+# packages and the files listed here, which other units instantiate. Faults in
+# those files, the common library and the top are checked on the whole small
+# build.
+UNITS = {
+    "rtl/xp/xp.f": ("lse_xp", ["rtl/xp/lse_mesh.sv"]),
+    "rtl/cp/cp.f": ("lse_cluster_port", ["rtl/cp/lse_rn_sam.sv"]),
+    "rtl/hn/hn.f": ("lse_hn_slice", []),
+    "rtl/mem/mem.f": ("lse_mem_port", []),
+    "rtl/misc/misc.f": ("lse_misc_node", []),
+    "rtl/io/io_bridge.f": ("lse_io_bridge", []),
+    "rtl/io/io_home.f": ("lse_io_home", []),
+}
+SMALL_BUILD = "rtl/lse_noc_small.f"
+OUTPUT_PORT = re.compile(r"^\s*output\s+.*?(\w+)\s*,?\s*(//.*)?$")
+
+
+def expand(path, root):
+    """Source files of a file list, with nested lists inlined, in order."""
+    files = []
+    with open(os.path.join(root, path)) as handle:
+        words = handle.read().split()
+    index = 0
+    while index < len(words):
+        if words[index] == "-f":
+            files.append(("list", words[index + 1]))
+            index += 2
+            continue
+        files.append(("file", words[index]))
+        index += 1
+    return files
+
+
+def unit_files(unit_list, root):
+    found = []
+    for kind, name in expand(unit_list, root):
+        found.extend(unit_files(name, root) if kind == "list" else [name])
+    return found
+
+
+def stub(top, source, root):
+    """The module's header as written, its outputs tied to zero."""
+    with open(os.path.join(root, source)) as handle:
+        lines = handle.read().split("\n")
+    start = next(i for i, text in enumerate(lines) if text.startswith(f"module {top}"))
+    end = next(i for i in range(start, len(lines)) if lines[i].startswith(");"))
+    header = lines[start:end + 1]
+    outputs = [OUTPUT_PORT.match(text).group(1) for text in header if OUTPUT_PORT.match(text)]
+    body = [f"  assign {name} = '0;" for name in outputs]
+    return "\n".join(header + [""] + body + ["", "endmodule", ""])
+
+
+def lint_setup(root, mutated):
+    """File list and waivers of a mutant's build check, relative to its tree."""
+    home = next((unit for unit in UNITS if mutated in unit_files(unit, root)), None)
+    if home is None or any(mutated in kept for _, kept in UNITS.values()):
+        return SMALL_BUILD, ""
+    folder = os.path.join(root, "build", "lint_stubs")
+    os.makedirs(folder, exist_ok=True)
+    sources = []
+    quiet = ["*/lint_stubs/*"]
+
+    def walk(path):
+        for kind, name in expand(path, root):
+            if kind == "file":
+                sources.append(name)
+            elif name in UNITS and name != home:
+                top, kept = UNITS[name]
+                members = unit_files(name, root)
+                # Packages of a stubbed unit lose their users, so their unused
+                # names are waived along with the stubs.
+                shared = [f for f in members if f.endswith("_pkg.sv") or f in kept]
+                sources.extend(shared)
+                quiet.extend(shared)
+                source = next(f for f in members if os.path.basename(f) == f"{top}.sv")
+                stub_path = f"build/lint_stubs/{top}.sv"
+                with open(os.path.join(root, stub_path), "w") as handle:
+                    handle.write(stub(top, source, root))
+                sources.append(stub_path)
+            else:
+                walk(name)
+
+    walk(SMALL_BUILD)
+    with open(os.path.join(folder, "small.f"), "w") as handle:
+        handle.write("\n".join(sources) + "\n")
+    with open(os.path.join(folder, "stubs.vlt"), "w") as handle:
+        handle.write("`verilator_config\n")
+        handle.writelines(f'lint_off -file "{pattern}"\n' for pattern in quiet)
+    return "build/lint_stubs/small.f", "build/lint_stubs/stubs.vlt"
+
+
 def read_table():
     if not os.path.exists(TABLE):
         return []
@@ -152,7 +246,9 @@ def run_one(row, args):
         handle.writelines(lines)
     log_path = os.path.join(args.build, f"mutant_{row['id']}.log")
     with open(log_path, "w") as log:
-        built = subprocess.run(["make", "-s", "build-check"], cwd=work, stdout=log,
+        files, waivers = lint_setup(work, row["file"])
+        built = subprocess.run(["make", "-s", "build-check", f"BUILD_CHECK_FILES={files}",
+                                f"BUILD_CHECK_WAIVERS={waivers}"], cwd=work, stdout=log,
                                stderr=subprocess.STDOUT)
         if built.returncode != 0:
             return "does not build"
