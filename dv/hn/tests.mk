@@ -24,6 +24,10 @@ HNV_ATOMIC := atomic_ops atomic_bounds atomic_refused atomic_holders atomic_pois
   atomic_retry excl_pairs excl_race stash_targets partition_registers partition_fills
 HNV_PASS += $(HNV_ATOMIC)
 
+# serialization against victim releases
+HNV_CAM := victim_release_alloc
+HNV_PASS += $(HNV_CAM)
+
 # written ahead of the slice functions they test, so they fail until those land
 HNV_AHEAD := broadcast_atomic atomic_cancel
 HNV_ALL := $(HNV_PASS) $(HNV_MORE) $(HNV_AHEAD)
@@ -32,7 +36,7 @@ HNV_LARGE := random
 UNIT_TESTS += test-hn
 MATRIX_TESTS += test-hn-all test-hn-bench
 
-.PHONY: test-hn test-hn-all test-hn-bench test-hn-atomic-slice
+.PHONY: test-hn test-hn-all test-hn-bench test-hn-atomic-slice test-hn-cam
 
 # $(call hnv_sim,FILELIST,TEST,LOG,PARAMS): one run in the simulator; a non-zero
 # exit adds a failed count, so a crash or a fired assertion is never a pass
@@ -84,6 +88,11 @@ test-hn:
 # the atomic, exclusive, stash and partition tests alone, for the mutants
 test-hn-atomic-slice:
 	$(call hnv_sim_suite,$(HNV_ATOMIC))
+	@bash dv/bin/log_summary.sh $(HNV_LOGS)/hn_*.log
+
+# the serialization tests alone, for the mutants
+test-hn-cam:
+	$(call hnv_sim_suite,$(HNV_CAM))
 	@bash dv/bin/log_summary.sh $(HNV_LOGS)/hn_*.log
 
 test-hn-all:
