@@ -92,17 +92,7 @@ coverage:
 	  --unhit $(COVERAGE_BUILD)/unhit.txt $$files
 
 # LINT
-# Verilator with every warning runs on both builds, slang on the small one.
-# Verilator finds what slang does not look for: widths that do not match,
-# unused and undriven bits, and cases without a default. Its large run is the
-# one check of these under the large build's parameters, which size most
-# vectors. slang holds the text to the standard, where Verilator accepts much
-# that other tools refuse. The builds share every source file but the top, so
-# slang on the large build would add only errors of elaboration under its
-# parameters, such as a constant select out of range, and Verilator and the
-# synthesis reader of the elab step refuse those too.
 LINT_WAIVERS := rtl/lint/waivers.vlt $(wildcard rtl/*/*.vlt)
-LINT_SLANG_TOPS := lse_noc_small
 
 lint: lint-verilator lint-slang
 
@@ -114,11 +104,11 @@ lint-verilator:
 	@echo "lint-verilator: $(words $(TOPS)) passed, 0 failed"
 
 lint-slang:
-	@for top in $(LINT_SLANG_TOPS); do \
+	@for top in $(TOPS); do \
 	  echo "lint $$top (slang)"; \
 	  slang -q --top $$top -f rtl/$$top.f; \
 	done
-	@echo "lint-slang: $(words $(LINT_SLANG_TOPS)) passed, 0 failed"
+	@echo "lint-slang: $(words $(TOPS)) passed, 0 failed"
 
 # ELABORATION
 elab:
