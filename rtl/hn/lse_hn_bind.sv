@@ -15,6 +15,8 @@ bind lse_hn_slice lse_hn_chk #(
     .unique_pending(unique_pending),
     .vb_valid      (vb_valid),
     .vb_line       (vb_line),
+    .vb_alloc      (u_vb.alloc),
+    .vb_alloc_idx  (u_vb.alloc_idx),
     .class_used    (class_used),
     .class_granted (class_granted),
     .free_count    (free_count),

@@ -21,6 +21,8 @@ module lse_hn_chk
     input logic       [  Entries-1:0] unique_pending,
     input logic       [VbEntries-1:0] vb_valid,
     input line_addr_t [VbEntries-1:0] vb_line,
+    input logic                       vb_alloc,
+    input vb_t                        vb_alloc_idx,
 
     input logic [QosClasses-1:0][CountWidth-1:0] class_used,
     input logic [QosClasses-1:0][CountWidth-1:0] class_granted,
@@ -67,6 +69,10 @@ module lse_hn_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) !dup_active)
   else $error("two active transactions on one line");
+
+  // VICTIM BUFFER ROOM
+  assert property (@(posedge clk) disable iff (!rst_n) vb_alloc |-> !vb_valid[vb_alloc_idx])
+  else $error("victim buffer entry %0d allocated while in use", vb_alloc_idx);
 
   // TRACKER COUNTS
   logic [CountWidth+1:0] used_total;
