@@ -222,6 +222,7 @@ class lse_atomic_record;
   dv_poison_t returned_poison;
   bit [1:0] beats;
   resp_err_e err;
+  bit cancelled;  // operand sent as WriteDataCancel, so not performed
 endclass
 
 class lse_atomic_line;
@@ -286,10 +287,11 @@ class lse_atomic_checker;
     return ref_model.error_window(pa_to_line(addr), kind) && kind == RESP_ERR_NDERR;
   endfunction
 
-  // An atomic whose operand was cancelled is not performed and completes with
-  // an error.
+  // An atomic whose operand was cancelled is not performed. AtomicStore has
+  // its OK completion already, and the others complete with NDERR.
   function void operand_cancelled(int cluster, int unsigned txn_id);
     cancelled[key(cluster, txn_id)] = 1;
+    if (records.exists(key(cluster, txn_id))) records[key(cluster, txn_id)].cancelled = 1;
   endfunction
 
   function bit cancelled_atomic(lse_txn_rec rec);
@@ -545,12 +547,17 @@ class lse_atomic_checker;
     atomics_checked++;
     lse_atomic_cov::sample_atomic(record.req, record.err);
 
-    if (cancelled.exists(key(record.cluster, record.txn_id))) begin
+    // not performed: NDERR with zero data and every granule poisoned
+    if (record.cancelled) begin
       cancelled.delete(key(record.cluster, record.txn_id));
       atomics_cancelled++;
-      lse_report::check(record.err inside {RESP_ERR_DERR, RESP_ERR_NDERR}, $sformatf(
+      if (!lse_atomic_model::returns_old(op)) return;
+      lse_report::check(record.err == RESP_ERR_NDERR, $sformatf(
                         "%s: operand cancelled and the atomic completed with %s", what,
                         record.err.name()));
+      lse_report::check(record.returned == '0 && record.returned_poison == '1, $sformatf(
+                        "%s: operand cancelled, returned data %0h poison %02h, expected zero and all poisoned",
+                        what, record.returned[63:0], record.returned_poison));
       return;
     end
 
@@ -671,7 +678,7 @@ class lse_atomic_checker;
       int unsigned offset = record.req.addr[5:0];
       if (used[i] || !may_go_next(group, used, i)) continue;
       // an atomic that was not served leaves the line as it was
-      if (record.err != RESP_ERR_OK) next_value = value;
+      if (record.err != RESP_ERR_OK || record.cancelled) next_value = value;
       else begin
         void'(lse_atomic_model::perform(
             record.req.opcode, record.req.atomic_op, record.req.size, offset, record.req.endian,

@@ -225,7 +225,10 @@ class lse_axi_mem_model;
       inject_ruser.delete(line);
     end
     if (ref_model != null) begin
-      if (r.resp != AxiRespOkay) ref_model.note_mem_poison(line, dv_poison_t'(4'hf) << (4 * half));
+      if (r.resp != AxiRespOkay) begin
+        ref_model.note_mem_poison(line, dv_poison_t'(4'hf) << (4 * half));
+        ref_model.note_mem_read_error(line);
+      end
       if (r.user != 0) ref_model.note_mem_poison(line, dv_poison_t'(r.user) << (4 * half));
     end
     if (r.resp != AxiRespOkay) errors_sent++;

@@ -371,12 +371,12 @@ class lse_ref_model;
     resp_err_e kind;
     dv_line_t  line = pa_to_line(rec.req.addr);
     if (rec.req.opcode != REQ_DVM_OP && error_window(line, kind)) return err == kind;
-    if (atomics.cancelled_atomic(rec)) return err inside {RESP_ERR_DERR, RESP_ERR_NDERR};
+    if (atomics.cancelled_atomic(rec)) return err == RESP_ERR_NDERR;
     if (atomics.nderr_expected(rec)) return err == RESP_ERR_NDERR;
     if (err == RESP_ERR_OK) return 1;
     if (err == RESP_ERR_EXOK) return rec.req.excl;
-    if (err == RESP_ERR_DERR)
-      return lines.exists(line) && (view(line).error_possible || view(line).poison_possible != 0);
+    // DERR only for data from a memory read that failed; poison alone is OK
+    if (err == RESP_ERR_DERR) return lines.exists(line) && view(line).error_possible;
     return 0;
   endfunction
 
@@ -598,6 +598,9 @@ class lse_ref_model;
                       ),
                       flit.resp_err.name()
                       ));
+    lse_report::check(flit.resp_err != RESP_ERR_DERR || flit.poison == '1, $sformatf(
+                      "cluster %0d TxnID %0h: DERR beat %0d with poison %01h, expected every granule",
+                      cluster, flit.txn_id, flit.data_id, flit.poison));
     rec.beats[flit.data_id] = 1;
     rec.data_resp = flit.resp;
     if (flit.resp_err != RESP_ERR_OK) rec.data_err = flit.resp_err;
@@ -863,6 +866,10 @@ class lse_ref_model;
   function void note_mem_poison(dv_line_t line, dv_poison_t poison);
     lse_line_view lv = view(line);
     lv.poison_possible |= poison;
+  endfunction
+
+  function void note_mem_read_error(dv_line_t line);
+    view(line).error_possible = 1;
   endfunction
 
   function void note_mem_write_failed(dv_line_t line);

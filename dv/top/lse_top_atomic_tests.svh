@@ -1112,9 +1112,9 @@ endtask
 
 // ATOMIC ON A LOST FILTER WAY
 // Sixteen lines of one filter set and slice are held dirty by clusters 1 and
-// up. Reads of another line of the set nobody holds then break filter words
-// with double-bit errors, which leaves some of the sixteen ways LOST or
-// waiting for a rebuild. Cluster 0 then runs an atomic on each line. Each
+// up. Reads of another line of the set nobody holds then break filter tag
+// words with double-bit errors, which leaves some of the sixteen ways LOST.
+// Cluster 0 then runs an atomic on each line. Each
 // dirty copy must be found before the atomic runs, so the returned old values
 // and the final values must match the reference model. A snoop of the line
 // at a cluster that does not hold it shows the broadcast of a LOST way.
@@ -1138,10 +1138,12 @@ task automatic test_atom_lost();
   foreach (lines[i])
     atom_set_line(1 + i % (Clusters - 1), lines[i], dv_initial_line(lines[i]) ^ dv_data_t'(i + 1), 3);
 
-  // break filter words of the set
+  // break filter tag words of the set, which leaves LOST ways
+  ras_write(slice_page(s), InjFilter + InjWordSel, InjTagWords);
   arm_injector(s, InjFilter, InjDoubleEvery, 7);
   for (int k = 0; k < 8; k++) do_req(0, REQ_READ_ONCE, probe, txn);
   ras_write(slice_page(s), InjFilter + InjCtrl, '0);
+  ras_write(slice_page(s), InjFilter + InjWordSel, '0);
   ras_read(slice_page(s), InjFilter + InjDoubleCount, doubles);
   read_record(slice_page(s), record);
   lse_report::info($sformatf("%0d double-bit filter errors injected", doubles));
@@ -1169,44 +1171,72 @@ task automatic test_atom_lost();
 endtask
 
 // WRITEDATACANCEL OF AN ATOMIC OPERAND
-// The requester cancels the operand after the DBIDResp. The atomic must not
-// be performed, its completion must carry an error, the slice must record
-// it, and the line must serve the next atomic.
+// The requester cancels the operand after the DBIDResp or CompDBIDResp. The
+// atomic is not performed and its snoops are not undone, the value-returning
+// opcodes complete with NDERR, the slice records one protocol error with the
+// atomic's address, and the line serves the next atomic.
+localparam int unsigned AtomProtocolErrors = 'h24c;
+localparam int unsigned AtomSourceProtocol = 2;
+localparam int unsigned AtomCauseCancel = 5;
+
 task automatic test_atom_cancel();
   lse_cl_txn txn;
-  req_op_e ops[3] = '{REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
-  int unsigned sizes[3] = '{3, 2, 4};
+  req_op_e ops[4] = '{REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE, REQ_ATOMIC_STORE};
+  int unsigned sizes[4] = '{3, 2, 4, 3};
+  int unsigned offsets[4] = '{'h08, 'h04, 'h10, 'h00};
   fabric_reset();
   bring_up();
   foreach (ops[i]) begin
     for (int state = 0; state < 4; state += 3) begin
       dv_line_t line = atom_line(640 + 2 * i + state / 3);
+      pa_t addr = line_to_pa(line) | pa_t'(offsets[i]);
       dv_data_t value = dv_initial_line(line) ^ '1;
       dv_data_t after;
       ras_record_t record;
+      logic [31:0] errors_before;
+      logic [31:0] errors_after;
       int s = home_slice(line);
-      string what = lse_atomic_model::describe(ops[i], ATOMIC_ADD, sizes[i], 0, 0);
+      string what = $sformatf("%s, line %s",
+                              lse_atomic_model::describe(ops[i], ATOMIC_ADD, sizes[i], offsets[i], 0),
+                              state == 0 ? "held by nobody" : "dirty at cluster 1");
       atom_set_line(1, line, value, state);
       clear_record(slice_page(s));
+      ras_read(slice_page(s), AtomProtocolErrors, errors_before);
       cluster[0].cancel_atomic_data = 1;
-      atom_do(0, ops[i], line, ATOMIC_ADD, sizes[i], 0, 0, '1, txn);
+      atom_do(0, ops[i], line, ATOMIC_ADD, sizes[i], offsets[i], 0, '1, txn);
       lse_report::check(cluster[0].cancel_atomic_data == 0, $sformatf(
                         "%s: the operand was never asked for", what));
-      lse_report::check(txn.err inside {RESP_ERR_DERR, RESP_ERR_NDERR}, $sformatf(
-                        "%s with its operand cancelled completed with %s", what, txn.err.name()));
-      atom_peek(2, line, after);
-      lse_report::check(after == value, $sformatf("%s with its operand cancelled changed line %0h",
-                                                  what, line));
+      if (ops[i] != REQ_ATOMIC_STORE)
+        lse_report::check(txn.err == RESP_ERR_NDERR && txn.resp == RESP_I, $sformatf(
+                          "%s with its operand cancelled completed with %s state %s", what,
+                          txn.err.name(), txn.resp.name()));
+      lse_report::check(cluster[1].state_of(line) == CL_I, $sformatf(
+                        "%s: cluster 1 still holds the line in %s", what,
+                        state_name(cluster[1].state_of(line))));
+
+      // one protocol error with the atomic's address
+      repeat (20) @(posedge clk);
       read_record(slice_page(s), record);
-      lse_report::check(record.status[0], $sformatf(
-                        "%s with its operand cancelled left no error record at slice %0d", what, s));
+      check_record_class({what, ", cancelled operand"}, record, ClassUncorrected);
+      lse_report::check(record.syndrome[23:0] == {8'(AtomSourceProtocol), 16'(AtomCauseCancel)} &&
+                        record.status[2] && record.addr == addr, $sformatf(
+                        "%s: record syndrome %08h address %012h (valid %0b), expected source 2 cause 5 at %012h",
+                        what, record.syndrome, record.addr, record.status[2], addr));
+      ras_read(slice_page(s), AtomProtocolErrors, errors_after);
+      lse_report::check(errors_after == errors_before + 1, $sformatf(
+                        "%s: PROTOCOL_ERRORS went from %0d to %0d", what, errors_before,
+                        errors_after));
       clear_record(slice_page(s));
+
+      // unchanged, and still served
+      atom_peek(2, line, after);
+      lse_report::check(after == value, $sformatf("%s: the line changed", what));
       atom_do(3, REQ_ATOMIC_LOAD, line, ATOMIC_ADD, 3, 0, 0, dv_data_t'(1), txn);
       lse_report::check(txn.err == RESP_ERR_OK, $sformatf(
                         "AtomicLoad after the cancelled %s answered %s", what, txn.err.name()));
     end
   end
-  lse_report::check(ref_model.atomics.atomics_cancelled == 6, $sformatf(
-                    "%0d cancelled atomics checked, 6 sent", ref_model.atomics.atomics_cancelled));
+  lse_report::check(ref_model.atomics.atomics_cancelled == 8, $sformatf(
+                    "%0d cancelled atomics checked, 8 sent", ref_model.atomics.atomics_cancelled));
   atom_summary();
 endtask

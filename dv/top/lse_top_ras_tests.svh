@@ -26,6 +26,10 @@ localparam int unsigned InjSeedLo = 'h04;
 localparam int unsigned InjSeedHi = 'h08;
 localparam int unsigned InjSingleCount = 'h0c;
 localparam int unsigned InjDoubleCount = 'h10;
+localparam int unsigned InjLast = 'h14;
+localparam int unsigned InjWordSel = 'h18;  // filter injector only
+localparam logic [31:0] InjTagWords = 32'd1;
+localparam logic [31:0] InjVectorWords = 32'd2;
 localparam logic [31:0] InjSingleEvery = 32'h0000_0001;
 localparam logic [31:0] InjDoubleEvery = 32'h0000_0002;
 
@@ -879,9 +883,9 @@ task automatic test_err_filter();
                     "the filter errors never met both a vector word and a tag word");
 endtask
 
-// A request leaves cluster 1 with bad header parity. Its port and every
-// crosspoint on the path record it, and its fate at the home is not given by
-// the specification.
+// A request leaves cluster 1 with bad header parity. Its port, every
+// crosspoint on the path and the slice record it, and the slice serves it as
+// received.
 task automatic test_err_hdr_parity();
   localparam int Sender = 1;
   dv_line_t line = ras_line(640);
@@ -925,10 +929,18 @@ task automatic test_err_hdr_parity();
   group_level(3, xp, level);
   lse_report::check(level, "GROUP_STATUS critical bit of the crosspoint not set");
 
+  // the slice uses the request as received and records it
   while (!txn.done && dv_cycle < txn.queued + 3000) @(posedge clk);
-  lse_report::info($sformatf("request with bad header parity %s",
-                             txn.done ? "completed" : "was not answered"));
+  lse_report::check(txn.done && txn.err == RESP_ERR_OK, $sformatf(
+                    "request with bad header parity %s", txn.done ? $sformatf(
+                    "completed with %s", txn.err.name()) : "was not answered"));
   if (!txn.done) expect_idle_at_end = 0;
+  read_record(dev_page(home), record);
+  check_record_class("header parity at the slice", record, ClassUncontainable);
+  lse_report::check(record.syndrome[23:0] == 24'h00_0001 && record.status[2] &&
+                    pa_to_line(record.addr) == line, $sformatf(
+                    "slice record syndrome %08h address %012h (valid %b), expected source 0, REQ, line %0h",
+                    record.syndrome, record.addr, record.status[2], line));
 endtask
 
 // Write data leaves cluster 1 with bad parity on byte 9, granule 1 of the
@@ -1079,7 +1091,7 @@ endtask
 // FILTER REBUILD DURING A PURGE
 // Cluster 1 goes silent while it holds a line unique and is isolated. While
 // its purge runs, lookups of a filter set whose sixteen lines clusters 2 and 3
-// hold shared break filter words with double-bit errors, so some of those
+// hold shared break vector words with double-bit errors, so some of those
 // lines are rebuilt before the purge ends. No cluster returns dirty data for
 // them, and the isolated cluster may have owned them, so each rebuilt line
 // must be written poisoned and read poisoned until it is written again.
@@ -1129,10 +1141,12 @@ task automatic test_iso_rebuild();
   foreach (lines[i]) allow_poison(lines[i]);
   allow_poison(probe);
 
-  // filter words broken while the purge runs
+  // vector words broken while the purge runs
+  ras_write(slice_page(s), InjFilter + InjWordSel, InjVectorWords);
   arm_injector(s, InjFilter, InjDoubleEvery, 9);
   for (int k = 0; k < 4; k++) do_req(0, REQ_READ_ONCE, probe, txn);
   ras_write(slice_page(s), InjFilter + InjCtrl, '0);
+  ras_write(slice_page(s), InjFilter + InjWordSel, '0);
   ras_read(cluster_page(Silent), RegCpIsolation, value);
   purge_running = value[IsoPurgeRunning];
   ras_read(slice_page(s), InjFilter + InjDoubleCount, doubles);
