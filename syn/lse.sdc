@@ -14,21 +14,28 @@ set output_min -20
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Port delays refer to a virtual copy of the clock, which stands for the
-# register on the far side. Layout gives it the latency of this unit's clock
-# tree, since both ends hang on the same tree in the full design.
-create_clock -name clk_port -period $clock_period
-
 # Jitter and skew before the clock tree exists. Hold sees no jitter on one
 # edge, and layout times skew itself once the tree is built.
-set_clock_uncertainty -setup 50 [get_clocks {clk clk_port}]
-set_clock_uncertainty -hold 10 [get_clocks {clk clk_port}]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+# PORT DELAYS
+# Port delays count from the clock's arrival at one flop of this unit, which
+# stands for the register across the boundary. In the full design both hang
+# on trees balanced to the same insertion delay, so after the clock tree is
+# built the ports see that delay at each corner. Before there is a netlist no
+# flop is found, and the delays count from the ideal clock, which is the same.
+set reference_options {}
+set reference_pins [get_pins -quiet -hierarchical */CLK]
+if {[llength $reference_pins] > 0} {
+  set reference_options [list -reference_pin [lindex $reference_pins 0]]
+}
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max $input_max -clock clk_port $data_inputs
-set_input_delay -min $input_min -clock clk_port $data_inputs
-set_output_delay -max $output_max -clock clk_port [all_outputs]
-set_output_delay -min $output_min -clock clk_port [all_outputs]
+set_input_delay -max $input_max -clock clk {*}$reference_options $data_inputs
+set_input_delay -min $input_min -clock clk {*}$reference_options $data_inputs
+set_output_delay -max $output_max -clock clk {*}$reference_options [all_outputs]
+set_output_delay -min $output_min -clock clk {*}$reference_options [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load -max 4 [all_outputs]
