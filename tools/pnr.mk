@@ -1,35 +1,117 @@
+include syn/pnr/blocks.mk
+
 PNR_DIR := $(abspath $(BUILD_DIR)/pnr)
+PNR_SYN_DIR := $(BUILD_DIR)/syn_pnr
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
-PNR_UNIT ?= lse_xp_middle
-PNR_THREADS ?= 4
-PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
+PNR_THREADS ?= 2
 
-# The floorplan hook has laypnr give the port clock of the constraints the
-# latency of the built clock tree at every step.
-PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR) LSE_SYN_UNIT=$(PNR_UNIT) \
+# A block is its unit's netlist, or that of the unit at the block's sizes.
+pnr_unit = $(or $($(1)_UNIT),$(1))
+pnr_top = $($(call pnr_unit,$(1))_TOP)
+pnr_syn = $(if $($(1)_SIZES),$(PNR_SYN_DIR),$(SYN_DIR))/$(call pnr_unit,$(1))
+pnr_params = $(filter-out $(foreach size,$($(1)_SIZES),$(firstword $(subst =, ,$(size)))=%),$($(call pnr_unit,$(1))_PARAMS)) $($(1)_SIZES)
+pnr_results = $(PNR_DIR)/results/asap7/$(1)/base
+
+# Taps, fillers and decaps have no pins and no function.
+PNR_EQ_IGNORED := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
+  DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
+PNR_EQ_BUDGET_S ?= 1800
+
+# The tree is built with a skew limit because port delays count from one flop
+# of the tree, and the spread of the others is paid at the ports in hold.
+PNR_CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -max_skew 40
+
+pnr_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR) \
+  LSE_PNR_BLOCK=$(1) LSE_PNR_TOP=$(call pnr_top,$(1)) \
+  LSE_PNR_NETLIST=$(abspath $(call pnr_syn,$(1))/$(call pnr_top,$(1)).v) \
   OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) \
-  POST_FLOORPLAN_TCL=$(abspath tools/pnr_align_clocks.tcl)
+  CTS_ARGS="$(PNR_CTS_ARGS)"
 
-.PHONY: pnr pnr-report
+.PHONY: pnr
 
+# EVERY BLOCK
+# Each block and its check run even if an earlier one failed.
+pnr:
+	@failed=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-$$block || failed=1; \
+	  $(MAKE) --no-print-directory equiv-pnr-$$block || failed=1; \
+	done; \
+	python3 tools/pnr_summary.py table $(PNR_DIR) $(PNR_BLOCKS) | tee $(PNR_DIR)/table.txt; \
+	exit $$failed
+
+# ONE BLOCK
 # The netlist and constraints are handed in as the flow's synthesis results,
 # and make is told not to remake them, so the flow's own synthesis never runs.
-pnr:
-	@test -f $(SYN_DIR)/$(PNR_UNIT)/lse_xp.v || $(MAKE) --no-print-directory synth-$(PNR_UNIT)
-	@mkdir -p $(PNR_RESULTS) $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base
-	@cp $(SYN_DIR)/$(PNR_UNIT)/lse_xp.v $(PNR_RESULTS)/1_2_yosys.v
-	@cp $(SYN_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
-	@echo "pnr $(PNR_UNIT): log in $(PNR_DIR)/logs/asap7/$(PNR_UNIT)/base"
-	@status=0; \
-	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
-	  finish > $(PNR_DIR)/flow_$(PNR_UNIT).log 2>&1 || status=$$?; \
-	$(MAKE) --no-print-directory pnr-report || status=1; \
-	exit $$status
+define pnr_block
+.PHONY: pnr-$(1) pnr-report-$(1) synth-pnr-$(1) equiv-pnr-$(1)
 
-# Slack per corner on the routed design, then the summary, which fails on any
-# DRC, unrouted net or negative slack.
-pnr-report:
-	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/final_timing.tcl) \
-	  RUN_LOG_NAME_STEM=final_timing > $(PNR_DIR)/final_timing_$(PNR_UNIT).log 2>&1 || true
-	@python3 tools/pnr_summary.py $(PNR_DIR) $(PNR_UNIT)
+synth-pnr-$(1):
+ifneq ($($(1)_SIZES),)
+	@$$(MAKE) --no-print-directory synth-$$(call pnr_unit,$(1)) SYN_DIR=$$(PNR_SYN_DIR) \
+	  "$$(call pnr_unit,$(1))_PARAMS=$$(call pnr_params,$(1))"
+else
+	@$$(MAKE) --no-print-directory synth-$(1)
+endif
+
+pnr-$(1):
+	@test -f $$(call pnr_syn,$(1))/$$(call pnr_top,$(1)).v || $$(MAKE) --no-print-directory synth-pnr-$(1) || true
+	@rm -rf $$(call pnr_results,$(1)) $$(PNR_DIR)/logs/asap7/$(1) $$(PNR_DIR)/reports/asap7/$(1) $$(PNR_DIR)/summary_$(1).txt
+	@mkdir -p $$(call pnr_results,$(1)) $$(PNR_DIR)/logs/asap7/$(1)/base
+	@cp $$(call pnr_syn,$(1))/$$(call pnr_top,$(1)).v $$(call pnr_results,$(1))/1_2_yosys.v
+	@cp $$(SYN_SDC) $$(call pnr_results,$(1))/1_2_yosys.sdc
+	@{ git rev-parse HEAD; git status --porcelain --untracked-files=no rtl | sed 's/^/changed /'; \
+	  echo "params $$(call pnr_params,$(1))"; } > $$(PNR_DIR)/source_$(1).txt
+	@echo "pnr $(1): log in $$(PNR_DIR)/logs/asap7/$(1)/base"
+	@status=0; \
+	/usr/bin/time -f "%e s %M KB" -o $$(PNR_DIR)/time_$(1).txt \
+	  $$(call pnr_flow,$(1)) -o $$(call pnr_results,$(1))/1_2_yosys.v -o $$(call pnr_results,$(1))/1_2_yosys.sdc \
+	  finish > $$(PNR_DIR)/flow_$(1).log 2>&1 || status=$$$$?; \
+	$$(MAKE) --no-print-directory pnr-report-$(1) || status=1; \
+	exit $$$$status
+
+# Slack per corner and unrouted nets of the routed design, then the summary,
+# which fails on a missing figure, a DRC, an unrouted net or a negative slack.
+pnr-report-$(1):
+	@$$(call pnr_flow,$(1)) run RUN_SCRIPT=$(abspath syn/pnr/final_timing.tcl) \
+	  RUN_LOG_NAME_STEM=final_timing > $$(PNR_DIR)/final_timing_$(1).log 2>&1 || true
+	@python3 tools/pnr_summary.py block $$(PNR_DIR) $(1)
+
+# The routed netlist against the RTL at the block's sizes, with the macros as
+# boxes compared at their pins. eqcheck refuses inputs in its working folder
+# and paths through links, so it runs in the real folder with its inputs one
+# level down.
+equiv-pnr-$(1):
+	@rm -rf $$(PNR_DIR)/equiv_$(1) && mkdir -p $$(PNR_DIR)/equiv_$(1)/in
+	@test -f $$(call pnr_results,$(1))/6_final.v || { echo "equiv $(1): no routed netlist"; exit 1; }
+	@cp $$(call pnr_results,$(1))/6_final.v $$(PNR_DIR)/equiv_$(1)/in/net.v
+	@$$(GATESYN) ref --top $$(call pnr_top,$(1)) $$(addprefix --lib ,$$(ASAP7_WC_LIBS)) \
+	  $$(addprefix --blackbox ,$$(ASAP7_MACROS)) --boxes-by-parameters --ignore-assertions \
+	  $$(foreach param,$$(call pnr_params,$(1)),-G "$$(param)") \
+	  $$(shell grep -hv -e '_chk\.sv' -e '_binds\?\.sv' $$(foreach macro,$$(ASAP7_MACROS),-e '/$$(macro)\.sv') \
+	    $$($$(call pnr_unit,$(1))_FILES)) \
+	  -o $$(PNR_DIR)/equiv_$(1)/in/ref.v --findings $$(PNR_DIR)/equiv_$(1)/in/ref.findings \
+	  > $$(PNR_DIR)/equiv_$(1)/ref.log 2>&1 || { tail -5 $$(PNR_DIR)/equiv_$(1)/ref.log; exit 1; }
+	@{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$$(call pnr_top,$(1))'"; \
+	  echo "verilog_design2_top: '$$(call pnr_top,$(1))'"; \
+	  echo "liberty_files: [$$(subst $$(space),$$(comma)$$(space),$$(strip $$(ASAP7_WC_LIBS)))]"; \
+	  echo "ignored_cells: [$$(subst $$(space),$$(comma)$$(space),$$(strip $$(PNR_EQ_IGNORED)))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "threads: $$(PNR_THREADS)"; \
+	  echo "budget_wall_s: $$(PNR_EQ_BUDGET_S)"; \
+	} > $$(PNR_DIR)/equiv_$(1)/job.yaml
+	@echo "equiv $(1): log in $$(PNR_DIR)/equiv_$(1)/eqcheck.log"
+	@cd $$(PNR_DIR)/equiv_$(1) && status=0 && $$(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$$$?; \
+	echo "exit $$$$status" > result.txt; grep -h "Verdict" eqcheck.log | tee -a result.txt || tail -5 eqcheck.log; \
+	exit $$$$status
+endef
+
+$(foreach block,$(PNR_BLOCKS),$(eval $(call pnr_block,$(block))))
