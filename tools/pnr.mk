@@ -89,7 +89,7 @@ equiv-pnr-$(1):
 	@$$(GATESYN) ref --top $$(call pnr_top,$(1)) $$(addprefix --lib ,$$(ASAP7_WC_LIBS)) \
 	  $$(addprefix --blackbox ,$$(ASAP7_MACROS)) --boxes-by-parameters --ignore-assertions \
 	  $$(foreach param,$$(call pnr_params,$(1)),-G "$$(param)") \
-	  $$(shell grep -hv -e '_chk\.sv' -e '_binds\?\.sv' $$(foreach macro,$$(ASAP7_MACROS),-e '/$$(macro)\.sv') \
+	  $$(shell grep -hv -e '_chk\.sv' -e '_binds\?\.sv' \
 	    $$($$(call pnr_unit,$(1))_FILES)) \
 	  -o $$(PNR_DIR)/equiv_$(1)/in/ref.v --findings $$(PNR_DIR)/equiv_$(1)/in/ref.findings \
 	  > $$(PNR_DIR)/equiv_$(1)/ref.log 2>&1 || { tail -5 $$(PNR_DIR)/equiv_$(1)/ref.log; exit 1; }
