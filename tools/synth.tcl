@@ -64,6 +64,12 @@ if {[setting SYN_WIRE_RC] ne ""} {
 }
 set_thread_count [setting SYN_THREADS 4]
 
+# Each kept module is built once for all its places, which holds down the
+# memory of a large build.
+if {[setting SYN_KEEP] ne ""} {
+  set_keep_hierarchy -ports {*}[setting SYN_KEEP]
+}
+
 # SOURCES
 set read_options [list -top $top -ignore_assertions -boxes_by_parameters]
 foreach pair [setting SYN_PARAMS] {
