@@ -47,35 +47,36 @@ module lse_hn_mem
 );
 
   localparam int unsigned PortWidth = 3;
+  localparam int unsigned JobStages = 3;  // pick register and the two map stages
 
   // JOBS
-  logic   [Entries-1:0]                rd_todo_q;
-  logic   [Entries-1:0]                rd_wait_q;
-  logic   [  Slots-1:0]                wr_todo_q;
-  logic   [  Slots-1:0]                wr_wait_q;
-  logic   [  Slots-1:0]                picked_q;
-  logic   [  Slots-1:0][PortWidth-1:0] port_q;
+  logic       [Entries-1:0]                rd_todo_q;
+  logic       [Entries-1:0]                rd_wait_q;
+  logic       [  Slots-1:0]                wr_todo_q;
+  logic       [  Slots-1:0]                wr_wait_q;
+  logic       [  Slots-1:0]                picked_q;
+  logic       [  Slots-1:0][PortWidth-1:0] port_q;
 
   // JOB CHOICE
   // Reads and writes have their own arbiters and take turns. Both request
   // vectors are registered with the job picked in the same cycle already
   // removed, so each arbiter starts from a flop.
-  logic   [Entries-1:0]                rd_req_q;
-  logic   [  Slots-1:0]                wr_req_q;
-  logic   [Entries-1:0]                rd_grant;
-  logic   [  Slots-1:0]                wr_grant;
-  logic                                rd_any;
-  logic                                wr_any;
-  logic                                write_turn_q;
-  logic                                pick_valid;
-  logic                                pick_write;
-  slot_t                               pick_slot;
-  entry_t                              rd_slot;
-  slot_t                               wr_slot;
-  line_addr_t                          rd_line;
-  line_addr_t                          wr_line;
-  qos_t                                rd_qos;
-  qos_t                                wr_qos;
+  logic       [Entries-1:0]                rd_req_q;
+  logic       [  Slots-1:0]                wr_req_q;
+  logic       [Entries-1:0]                rd_grant;
+  logic       [  Slots-1:0]                wr_grant;
+  logic                                    rd_any;
+  logic                                    wr_any;
+  logic                                    write_turn_q;
+  logic                                    pick_valid;
+  logic                                    pick_write;
+  slot_t                                   pick_slot;
+  entry_t                                  rd_slot;
+  slot_t                                   wr_slot;
+  line_addr_t                              rd_line;
+  line_addr_t                              wr_line;
+  qos_t                                    rd_qos;
+  qos_t                                    wr_qos;
 
   assign rd_any     = rd_req_q != '0;
   assign wr_any     = wr_req_q != '0;
@@ -137,7 +138,9 @@ module lse_hn_mem
     else if (pick_valid) write_turn_q <= !pick_write;
   end
 
-  // ADDRESS MAP, two stages
+  // ADDRESS MAP
+  // The pick is registered before the map's two stages, so the stripe fold
+  // starts from a flop and not from the arbiters.
   typedef struct packed {
     logic       valid;
     logic       write;
@@ -147,7 +150,8 @@ module lse_hn_mem
   } job_t;
 
   job_t                     job0;
-  job_t     [          1:0] job_q;
+  job_t     [JobStages-1:0] job_q;
+  job_t                     job_last;
   logic                     sam_valid;
   node_id_t                 sam_target;
   logic     [PortWidth-1:0] sam_port;
@@ -170,8 +174,8 @@ module lse_hn_mem
       .rst_n            (rst_n),
       .hn_sam_cfg       (sam_cfg_req),
       .sam_hn_cfg       (sam_cfg_rsp),
-      .hn_sam_valid     (job0.valid),
-      .hn_sam_addr      ({job0.line, LineOffsetWidth'(0)}),
+      .hn_sam_valid     (job_q[0].valid),
+      .hn_sam_addr      ({job_q[0].line, LineOffsetWidth'(0)}),
       .hn_sam_advance   (1'b1),
       .sam_hn_valid     (sam_valid),
       .sam_hn_target    (sam_target),
@@ -181,8 +185,10 @@ module lse_hn_mem
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) job_q <= '0;
-    else job_q <= {job_q[0], job0};
+    else job_q <= {job_q[JobStages-2:0], job0};
   end
+
+  assign job_last = job_q[JobStages-1];
 
   // LIMITS AND ISSUE
   // A job over its port's limit goes back to its todo bit and is picked again.
@@ -194,16 +200,16 @@ module lse_hn_mem
   logic [  PortWidth-1:0]                 issue_port;
 
   assign issue_port = sam_port_valid ? sam_port : '0;
-  assign comp_wait = 32'(comp_slot) < Slots && wr_wait_q[comp_slot];
+  assign comp_wait  = 32'(comp_slot) < Slots && wr_wait_q[comp_slot];
 
   always_comb begin
     fits = 1'b0;
     if (issue_port < PortWidth'(MaxMemPorts)) begin
-      fits = job_q[1].write ? (wr_count_q[issue_port] < cfg_write_limit[issue_port]) :
+      fits = job_last.write ? (wr_count_q[issue_port] < cfg_write_limit[issue_port]) :
                               (rd_count_q[issue_port] < cfg_read_limit[issue_port]);
     end
   end
-  assign issue = job_q[1].valid && sam_valid && fits && (!req_valid || req_ready);
+  assign issue = job_last.valid && sam_valid && fits && (!req_valid || req_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,12 +219,12 @@ module lse_hn_mem
       req_valid <= issue;
       if (issue) begin
         req_flit                    <= '0;
-        req_flit.qos                <= job_q[1].qos;
+        req_flit.qos                <= job_last.qos;
         req_flit.tgt_id             <= sam_target;
         req_flit.src_id             <= NodeId;
-        req_flit.txn_id             <= txn_id_t'(job_q[1].slot);
-        req_flit.opcode             <= job_q[1].write ? REQ_WRITE_NO_SNP_FULL : REQ_READ_NO_SNP;
-        req_flit.addr               <= {job_q[1].line, LineOffsetWidth'(0)};
+        req_flit.txn_id             <= txn_id_t'(job_last.slot);
+        req_flit.opcode             <= job_last.write ? REQ_WRITE_NO_SNP_FULL : REQ_READ_NO_SNP;
+        req_flit.addr               <= {job_last.line, LineOffsetWidth'(0)};
         req_flit.size               <= 3'd6;
         req_flit.mem_attr.cacheable <= 1'b1;
       end
@@ -261,15 +267,15 @@ module lse_hn_mem
     wr_todo_d = wr_todo_q;
     wr_wait_d = wr_wait_q;
     picked_d  = picked_q;
-    if (job_q[1].valid) begin
-      picked_d[job_q[1].slot] = 1'b0;
+    if (job_last.valid) begin
+      picked_d[job_last.slot] = 1'b0;
       if (issue) begin
-        if (job_q[1].write) begin
-          wr_todo_d[job_q[1].slot] = 1'b0;
-          wr_wait_d[job_q[1].slot] = 1'b1;
+        if (job_last.write) begin
+          wr_todo_d[job_last.slot] = 1'b0;
+          wr_wait_d[job_last.slot] = 1'b1;
         end else begin
-          rd_todo_d[entry_t'(job_q[1].slot)] = 1'b0;
-          rd_wait_d[entry_t'(job_q[1].slot)] = 1'b1;
+          rd_todo_d[entry_t'(job_last.slot)] = 1'b0;
+          rd_wait_d[entry_t'(job_last.slot)] = 1'b1;
         end
       end
     end
@@ -310,13 +316,13 @@ module lse_hn_mem
       picked_q  <= picked_next;
       rd_req_q  <= rd_todo_d & ~picked_next[Entries-1:0];
       wr_req_q  <= wr_todo_d & ~picked_next;
-      if (issue) port_q[job_q[1].slot] <= issue_port;
+      if (issue) port_q[job_last.slot] <= issue_port;
       for (int p = 0; p < MaxMemPorts; p++) begin
         rd_count_q[p] <= rd_count_q[p]
-            + LimitWidth'(issue && !job_q[1].write && issue_port == PortWidth'(p))
+            + LimitWidth'(issue && !job_last.write && issue_port == PortWidth'(p))
             - LimitWidth'(fill_any && port_q[fill_entry] == PortWidth'(p));
         wr_count_q[p] <= wr_count_q[p]
-            + LimitWidth'(issue && job_q[1].write && issue_port == PortWidth'(p))
+            + LimitWidth'(issue && job_last.write && issue_port == PortWidth'(p))
             - LimitWidth'(comp_valid && comp_wait && (32'(comp_slot) < Slots &&
                           port_q[comp_slot] == PortWidth'(p)));
       end
