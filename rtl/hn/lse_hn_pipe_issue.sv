@@ -59,63 +59,85 @@ module lse_hn_pipe_issue
 
   // PASS ARBITER
   // Requests of entries come first in the vector, victim passes after them.
-  logic  [2*Entries-1:0] arb_req;
-  logic  [2*Entries-1:0] arb_grant;
-  pass_t                 pick;
-  logic                  walk_urgent_q;
+  localparam int unsigned Requesters = 2 * Entries;
+  localparam int unsigned GroupSize = 16;
+  localparam int unsigned Groups = (Requesters + GroupSize - 1) / GroupSize;
+
+  logic  [Requesters-1:0] arb_req;
+  logic  [Requesters-1:0] arb_grant;
+  logic  [Requesters-1:0] issue_grant_q;  // the requester held in issue_q, one-hot
+  pass_t                  pick;
+  logic                   walk_urgent_q;
+  logic                   walk_block;
 
   // A pass whose bank is written back in its lookup cycle is left out of this
   // round, which would otherwise cost a held pass on about one write in four.
+  // The pass in issue_q is left out by its registered grant, not by a decode
+  // of its entry number.
   always_comb begin
-    arb_req = {vpass_req, pass_req};
-    if (issue_q.valid) arb_req[{issue_q.victim, issue_q.entry}] = 1'b0;
+    arb_req = {vpass_req, pass_req} & ~issue_grant_q;
     for (int e = 0; e < Entries; e++) begin
       if (wb_bank_next && entry_req[e].line[1:0] == wb_bank) arb_req[e] = 1'b0;
       if (entry_hold[e]) arb_req[e] = 1'b0;
       if (wb_bank_next && victim_line[e][1:0] == wb_bank) arb_req[Entries+e] = 1'b0;
     end
-    if (walk_urgent_q && walk_req.valid) arb_req = '0;
   end
 
+  // An urgent walker pass blocks the pick after the arbiter and keeps its
+  // pointer, so the walker state does not lead the arbiter's request vector.
+  assign walk_block = walk_urgent_q && walk_req.valid;
+
   lse_arb_rr #(
-      .Requesters(2 * Entries)
+      .Requesters(Requesters)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (arb_req),
       .grant  (arb_grant),
-      .advance(arb_req != '0)
+      .advance(arb_req != '0 && !walk_block)
   );
 
+  // PASS PICK
   // The grant is one-hot, so the pick is an OR of the granted pass, where a
-  // loop that kept the last match would chain through every requester.
+  // loop that kept the last match would chain through every requester. The OR
+  // is taken in groups of 16 and then over the groups, to keep it shallow.
+  pass_t [Requesters-1:0] candidate;
+  pass_t [    Groups-1:0] group_pick;
+
   always_comb begin
-    pass_t entry_pass;
-    pass_t victim_pass;
-    pick = '0;
     for (int e = 0; e < Entries; e++) begin
-      entry_pass             = '0;
-      entry_pass.valid       = 1'b1;
-      entry_pass.entry       = entry_t'(e);
-      entry_pass.kind        = pass_kind[e];
-      entry_pass.req         = entry_req[e];
-      entry_pass.sf_excl     = entry_sf_excl[e];
-      entry_pass.vic_claimed = entry_vic_claimed[e];
-      entry_pass.vic_way     = entry_vic_way[e];
-      entry_pass.flag        = entry_flag[e];
-      entry_pass.snoop       = entry_snoop[e];
-      entry_pass.wb_state    = entry_wb_state[e];
-      victim_pass            = '0;
-      victim_pass.valid      = 1'b1;
-      victim_pass.entry      = entry_t'(e);
-      victim_pass.victim     = 1'b1;
-      victim_pass.kind       = PASS_VICTIM;
-      victim_pass.req        = entry_req[e];
-      victim_pass.req.line   = victim_line[e];
-      victim_pass.flag       = vpoison[e];
-      victim_pass.vb         = entry_vb[e];
-      if (arb_grant[e]) pick = pass_t'(pick | entry_pass);
-      if (arb_grant[Entries+e]) pick = pass_t'(pick | victim_pass);
+      candidate[e]                  = '0;
+      candidate[e].valid            = 1'b1;
+      candidate[e].entry            = entry_t'(e);
+      candidate[e].kind             = pass_kind[e];
+      candidate[e].req              = entry_req[e];
+      candidate[e].sf_excl          = entry_sf_excl[e];
+      candidate[e].vic_claimed      = entry_vic_claimed[e];
+      candidate[e].vic_way          = entry_vic_way[e];
+      candidate[e].flag             = entry_flag[e];
+      candidate[e].snoop            = entry_snoop[e];
+      candidate[e].wb_state         = entry_wb_state[e];
+      candidate[Entries+e]          = '0;
+      candidate[Entries+e].valid    = 1'b1;
+      candidate[Entries+e].entry    = entry_t'(e);
+      candidate[Entries+e].victim   = 1'b1;
+      candidate[Entries+e].kind     = PASS_VICTIM;
+      candidate[Entries+e].req      = entry_req[e];
+      candidate[Entries+e].req.line = victim_line[e];
+      candidate[Entries+e].flag     = vpoison[e];
+      candidate[Entries+e].vb       = entry_vb[e];
+    end
+  end
+
+  always_comb begin
+    pick = '0;
+    for (int g = 0; g < Groups; g++) begin
+      group_pick[g] = '0;
+      for (int m = 0; m < GroupSize; m++) begin
+        if (g * GroupSize + m < Requesters && arb_grant[g*GroupSize+m])
+          group_pick[g] = pass_t'(group_pick[g] | candidate[g*GroupSize+m]);
+      end
+      pick = pass_t'(pick | group_pick[g]);
     end
   end
 
@@ -126,7 +148,7 @@ module lse_hn_pipe_issue
   logic       walk_turn;
 
   assign walk_turn = walk_wait_q == '1 && walk_req.kind != PASS_SCRUB;
-  assign walk_take = walk_req.valid && (arb_req == '0 || walk_turn) &&
+  assign walk_take = walk_req.valid && (arb_req == '0 || walk_turn || walk_urgent_q) &&
       !(wb_bank_next && walk_req.line[1:0] == wb_bank);
 
   // A purge or poison pass held at L takes the following slots until it
@@ -146,6 +168,18 @@ module lse_hn_pipe_issue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      issue_grant_q <= '0;
+    end else if (walk_take) begin
+      issue_grant_q <= Requesters'(1) << (Entries - 1);
+    end else if (walk_block) begin
+      issue_grant_q <= '0;
+    end else begin
+      issue_grant_q <= arb_grant;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       issue_q <= '0;
     end else if (walk_take) begin
       issue_q          <= '0;
@@ -155,6 +189,8 @@ module lse_hn_pipe_issue
       issue_q.req.line <= walk_req.line;
       issue_q.vic_way  <= walk_req.way;
       issue_q.epoch    <= walk_req.epoch;
+    end else if (walk_block) begin
+      issue_q <= '0;
     end else begin
       issue_q <= pick;
     end
