@@ -39,15 +39,17 @@ module lse_hn_walk
     output line_addr_t force_set
 );
 
+  // The poison states share the top bit, which is poison_busy itself, because
+  // it starts the maintenance entry's allocation path in the tracker.
   typedef enum logic [2:0] {
-    IDLE,
-    WALK,
-    DRAIN,
-    POISON_WAIT,
-    POISON_ISSUE,
-    POISON_RESULT,
-    POISON_WRITE,
-    FORCE_WAIT
+    IDLE          = 3'b000,
+    WALK          = 3'b001,
+    DRAIN         = 3'b010,
+    FORCE_WAIT    = 3'b011,
+    POISON_WAIT   = 3'b100,
+    POISON_ISSUE  = 3'b101,
+    POISON_RESULT = 3'b110,
+    POISON_WRITE  = 3'b111
   } state_e;
 
   typedef logic [SetWidth-1:0] set_t;
@@ -143,10 +145,10 @@ module lse_hn_walk
     end
   end
 
-  assign walk_hold = state_q == POISON_ISSUE || state_q == POISON_RESULT || state_q == POISON_WRITE;
+  assign walk_hold = state_q[2] && state_q != POISON_WAIT;
   assign walk_hold_line = poison_line_q;
   assign force_valid = force_q;
-  assign poison_busy = state_q == POISON_WAIT || walk_hold;
+  assign poison_busy = state_q[2];
   assign force_set = set_line(force_set_q);
 
   // STATE
