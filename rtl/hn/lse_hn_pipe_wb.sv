@@ -154,69 +154,83 @@ module lse_hn_pipe_wb
   // failed and that neither rewrites is marked LOST. One whose vector word
   // failed keeps its tag, is marked for a rebuild and gets an empty vector. A
   // corrected error writes the row back.
+  //
+  // The decision's write and the double-bit flags are registered apart and
+  // merged after the registers, because the merge per way sat behind the
+  // decision, the latest logic of L+4.
   localparam logic [2:0] LostState = 3'b011;
-  localparam logic [2:0] PendingFlag = 3'b100;
+  localparam logic [2:0] PendingState = 3'b101;
 
-  logic    [SfWays-1:0][  SfTagWidth-1:0] tags_q;
-  wayvec_t                                sf_tag_en_d;
-  wayvec_t                                sf_vec_en_d;
-  logic    [SfWays-1:0][TagWordWidth-1:0] sf_tag_word_d;
-  logic    [SfWays-1:0][VecWordWidth-1:0] sf_vec_word_d;
-  logic                                   sf_wb_any_d;
+  logic    [      SfWays-1:0][  SfTagWidth-1:0] tags_q;
+  wayvec_t                                      base_tag_en_d;
+  wayvec_t                                      base_vec_en_d;
+  wayvec_t                                      base_tag_en_q;
+  wayvec_t                                      base_vec_en_q;
+  logic    [TagWordWidth-1:0]                   base_tag_word_q;
+  logic    [      SfWays-1:0][VecWordWidth-1:0] base_vec_word_q;
+  wayvec_t                                      tag_double_q;
+  wayvec_t                                      vec_double_q;
+  wayvec_t                                      tag_live_q;  // valid and not LOST
+  logic                                         sf_wb_any_d;
 
   always_comb begin
-    sf_tag_en_d = '0;
-    sf_vec_en_d = '0;
-    for (int w = 0; w < SfWays; w++) begin
-      sf_tag_word_d[w] = '0;
-      sf_vec_word_d[w] = walk_l4 ? pg_vec_new[w] : sf_wb_vec_word_d;
-    end
+    base_tag_en_d = '0;
+    base_vec_en_d = '0;
     if (walk_l4) begin
-      sf_tag_en_d = pg_tag_en;
-      sf_vec_en_d = pg_vec_en;
+      base_tag_en_d = pg_tag_en;
+      base_vec_en_d = pg_vec_en;
     end else begin
-      if (sf_wb_tag_en_d) begin
-        sf_tag_en_d[sf_wb_way_d]   = 1'b1;
-        sf_tag_word_d[sf_wb_way_d] = sf_wb_tag_word_d;
-      end
-      if (sf_wb_vec_en_d) sf_vec_en_d[sf_wb_way_d] = 1'b1;
-    end
-    for (int w = 0; w < SfWays; w++) begin
-      if (!sf_tag_en_d[w] && sf_res_tag_double[w]) begin
-        sf_tag_en_d[w]   = 1'b1;
-        sf_tag_word_d[w] = TagWordWidth'(LostState);
-      end else if (!sf_tag_en_d[w] && sf_res_vec_double[w] && sf_res_tag_word[w][0] &&
-                   !sf_res_tag_word[w][1]) begin
-        sf_tag_en_d[w]   = 1'b1;
-        sf_tag_word_d[w] = sf_res_tag_word[w] | TagWordWidth'(PendingFlag);
-        sf_vec_en_d[w]   = 1'b1;
-        sf_vec_word_d[w] = '0;
-      end else if (!sf_vec_en_d[w] && sf_res_vec_double[w]) begin
-        sf_vec_en_d[w]   = 1'b1;
-        sf_vec_word_d[w] = '0;
-      end
+      if (sf_wb_tag_en_d) base_tag_en_d[sf_wb_way_d] = 1'b1;
+      if (sf_wb_vec_en_d) base_vec_en_d[sf_wb_way_d] = 1'b1;
     end
     if (!l4_valid) begin
-      sf_tag_en_d = '0;
-      sf_vec_en_d = '0;
+      base_tag_en_d = '0;
+      base_vec_en_d = '0;
     end
+
+    // every double-bit flag leads to a write of its way
     sf_wb_any_d = l4_valid && ((walk_l4 ? pg_sf_wb : sf_wb_d) ||
-        sf_res_tag_single != '0 || sf_res_vec_single != '0 || sf_tag_en_d != '0 ||
-        sf_vec_en_d != '0);
+        sf_res_tag_single != '0 || sf_res_vec_single != '0 ||
+        sf_res_tag_double != '0 || sf_res_vec_double != '0 ||
+        base_tag_en_d != '0 || base_vec_en_d != '0);
+  end
+
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      sf_wb_tag_en_q[w]   = base_tag_en_q[w];
+      sf_wb_tag_word_q[w] = base_tag_en_q[w] ? base_tag_word_q : '0;
+      sf_wb_vec_en_q[w]   = base_vec_en_q[w];
+      sf_wb_vec_word_q[w] = base_vec_word_q[w];
+      if (!base_tag_en_q[w] && tag_double_q[w]) begin
+        sf_wb_tag_en_q[w]   = 1'b1;
+        sf_wb_tag_word_q[w] = TagWordWidth'(LostState);
+      end else if (!base_tag_en_q[w] && vec_double_q[w] && tag_live_q[w]) begin
+        sf_wb_tag_en_q[w]   = 1'b1;
+        sf_wb_tag_word_q[w] = {tags_q[w], PendingState};
+        sf_wb_vec_en_q[w]   = 1'b1;
+        sf_wb_vec_word_q[w] = '0;
+      end else if (!base_vec_en_q[w] && vec_double_q[w]) begin
+        sf_wb_vec_en_q[w]   = 1'b1;
+        sf_wb_vec_word_q[w] = '0;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act              <= '0;
-      sf_wb_q          <= 1'b0;
-      sf_wb_set_q      <= '0;
-      sf_wb_tag_en_q   <= '0;
-      sf_wb_vec_en_q   <= '0;
-      sf_wb_tag_word_q <= '0;
-      sf_wb_vec_word_q <= '0;
-      sf_touch_q       <= 1'b0;
-      sf_touch_way_q   <= '0;
-      tags_q           <= '0;
+      act             <= '0;
+      sf_wb_q         <= 1'b0;
+      sf_wb_set_q     <= '0;
+      base_tag_en_q   <= '0;
+      base_vec_en_q   <= '0;
+      base_tag_word_q <= '0;
+      base_vec_word_q <= '0;
+      tag_double_q    <= '0;
+      vec_double_q    <= '0;
+      tag_live_q      <= '0;
+      sf_touch_q      <= 1'b0;
+      sf_touch_way_q  <= '0;
+      tags_q          <= '0;
     end else begin
       // A poison pass of the walker sends the maintenance slot to memory.
       if (walk_l4) begin
@@ -230,15 +244,20 @@ module lse_hn_pipe_wb
         act       <= act_d;
         act.valid <= l4_valid;
       end
-      sf_wb_q          <= sf_wb_any_d;
-      sf_wb_set_q      <= l4_line[SfSetWidth-1:0];
-      sf_wb_tag_en_q   <= sf_tag_en_d;
-      sf_wb_vec_en_q   <= sf_vec_en_d;
-      sf_wb_tag_word_q <= sf_tag_word_d;
-      sf_wb_vec_word_q <= sf_vec_word_d;
-      sf_touch_q       <= l4_valid && !walk_l4 && sf_touch_d;
-      sf_touch_way_q   <= sf_wb_way_d;
-      for (int w = 0; w < SfWays; w++) tags_q[w] <= sf_res_tag_word[w][TagWordWidth-1:3];
+      sf_wb_q         <= sf_wb_any_d;
+      sf_wb_set_q     <= l4_line[SfSetWidth-1:0];
+      base_tag_en_q   <= base_tag_en_d;
+      base_vec_en_q   <= base_vec_en_d;
+      base_tag_word_q <= walk_l4 ? '0 : sf_wb_tag_word_d;
+      for (int w = 0; w < SfWays; w++) begin
+        base_vec_word_q[w] <= walk_l4 ? pg_vec_new[w] : sf_wb_vec_word_d;
+        tag_live_q[w]      <= sf_res_tag_word[w][0] && !sf_res_tag_word[w][1];
+        tags_q[w]          <= sf_res_tag_word[w][TagWordWidth-1:3];
+      end
+      tag_double_q   <= l4_valid ? sf_res_tag_double : '0;
+      vec_double_q   <= l4_valid ? sf_res_vec_double : '0;
+      sf_touch_q     <= l4_valid && !walk_l4 && sf_touch_d;
+      sf_touch_way_q <= sf_wb_way_d;
     end
   end
 
