@@ -639,7 +639,13 @@ module lse_hn_slice
     end
   end
 
-  assign maint_start = rebuild_valid && !poison_busy && !unit_busy[Entries-1];
+  // The start is registered, because the unit busy flags and the walker
+  // state otherwise lead the tracker's allocation and CAM. A start a cycle
+  // late is safe: the walker's poison wait also waits for the allocation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) maint_start <= 1'b0;
+    else maint_start <= rebuild_valid && !poison_busy && !unit_busy[Entries-1];
+  end
 
   lse_hn_walk #(
       .Clusters(Clusters),
