@@ -42,7 +42,9 @@ module lse_hn_retry
   localparam int unsigned IdWidth = NodeIdWidth - 1;
   localparam int unsigned Ids = 1 << IdWidth;
   localparam int unsigned OwedWidth = 7;
-  localparam int unsigned QueueDepth = Requesters;
+  // One entry more than requesters, because a grant pushes its requester back
+  // in the cycle it pops it, and a full FIFO refuses that write.
+  localparam int unsigned QueueDepth = Requesters + 1;
 
   // REQUEST DECODE
   class_t req_class;
