@@ -1,0 +1,21 @@
+# Deeper proofs of the I/O bridge, outside CI's formal run. Each runs as
+# the proofs of formal.mk do and gets one result line.
+
+FORMAL_IO_FULL_PROOFS := $(sort $(wildcard formal/io/full/*.sby))
+FORMAL_IO_FULL_BUILD := $(BUILD_DIR)/formal/io-full
+FORMAL_IO_FULL_RESULTS := $(foreach p,$(FORMAL_IO_FULL_PROOFS),$(FORMAL_IO_FULL_BUILD)/$(notdir $(p:.sby=)).result)
+FORMAL_IO_FULL_TIMEOUT ?= 7200
+
+.PHONY: formal-io-full
+
+formal-io-full: $(FORMAL_IO_FULL_RESULTS)
+	$(if $(FORMAL_IO_FULL_RESULTS),,$(error no proof found in formal/io/full))
+	@{ printf '%-24s %-16s %-26s %7s  %s\n' proof engine depth time verdict; \
+	  cat $^; \
+	  passed=$$(grep -c ' PASS$$' $^ /dev/null | awk -F: '{ n += $$2 } END { print n }'); \
+	  echo "$$passed passed, $$(($(words $^) - passed)) failed"; }
+	@! grep -qv ' PASS$$' $^
+
+$(FORMAL_IO_FULL_BUILD)/%.result: formal-force
+	@mkdir -p $(FORMAL_IO_FULL_BUILD)
+	@formal/prove.sh $(filter %/$*.sby,$(FORMAL_IO_FULL_PROOFS)) $(FORMAL_IO_FULL_BUILD)/$* $(FORMAL_IO_FULL_TIMEOUT) > $@
