@@ -25,10 +25,18 @@ FORMAL_SVA_HN_SOURCES := -f rtl/lse_noc_small.f -f dv/env/env.f +incdir+dv/top d
 	-f formal/sva/hn_sva.f
 FORMAL_SVA_HN_RESULTS := $(foreach t,$(FORMAL_SVA_HN_TESTS),$(FORMAL_SVA_BUILD)/hn_$(t).result)
 
-test-formal-sva: $(FORMAL_SVA_BUILD)/sim.result $(FORMAL_SVA_HN_RESULTS)
+# The I/O bridge and memory port checkers run in the same testbench, on tests
+# that drive the bridges and reach memory, in the simulator only.
+FORMAL_SVA_UNIT_TESTS := io_order io_random
+FORMAL_SVA_UNIT_SOURCES := -f rtl/lse_noc_small.f -f dv/env/env.f +incdir+dv/top dv/top/tb_top.sv \
+	-f formal/sva/unit_sva.f
+FORMAL_SVA_UNIT_RESULTS := $(foreach t,$(FORMAL_SVA_UNIT_TESTS),$(FORMAL_SVA_BUILD)/unit_$(t).result)
+
+test-formal-sva: $(FORMAL_SVA_BUILD)/sim.result $(FORMAL_SVA_HN_RESULTS) $(FORMAL_SVA_UNIT_RESULTS)
 	@dv/bin/summary.sh $^
 
-test-formal-sva-all: $(FORMAL_SVA_BUILD)/sim.result $(FORMAL_SVA_BUILD)/vl.result $(FORMAL_SVA_HN_RESULTS)
+test-formal-sva-all: $(FORMAL_SVA_BUILD)/sim.result $(FORMAL_SVA_BUILD)/vl.result $(FORMAL_SVA_HN_RESULTS) \
+	$(FORMAL_SVA_UNIT_RESULTS)
 	@dv/bin/summary.sh $^
 
 # A run passes only when it exits with zero and its last count line reports no
@@ -63,5 +71,22 @@ $(FORMAL_SVA_BUILD)/hn_%.result: formal-sva-force
 		dv/bin/verdict.sh $$status $(FORMAL_SVA_BUILD)/hn_$*.log "formal-sva slice $*" > $@; \
 		grep -qE 'lse_hn_slice_sva .*: [1-9][0-9]* completions' $(FORMAL_SVA_BUILD)/hn_$*.log || \
 		  echo "FAIL formal-sva slice $*: no completion seen by a slice checker" > $@
+
+# A bridge and memory run also fails unless some bridge checker saw a request
+# to a line used before or a write of a later burst of one AWID, and some
+# memory port checker saw a write or a read behind a write of its line.
+$(FORMAL_SVA_BUILD)/unit_%.result: formal-sva-force
+	@mkdir -p $(FORMAL_SVA_BUILD)
+	$(if $(sim_run),,$(error sim_run is not defined: include the tool settings))
+	@timeout $(FORMAL_SVA_TIMEOUT) \
+		$(call sim_run,$(FORMAL_SVA_UNIT_SOURCES) +test=$* +seed=$(FORMAL_SVA_SEED),tb,$(FORMAL_SVA_SEED)) \
+		> $(FORMAL_SVA_BUILD)/unit_$*.log 2>&1 && status=0 || status=$$?; \
+		dv/bin/verdict.sh $$status $(FORMAL_SVA_BUILD)/unit_$*.log "formal-sva bridge and memory $*" > $@; \
+		grep -qE 'lse_io_bridge_sva .*: [1-9][0-9]* requests checked, ([1-9][0-9]* to a line used before, [0-9]+|[0-9]+ to a line used before, [1-9][0-9]*) writes of a later' \
+		  $(FORMAL_SVA_BUILD)/unit_$*.log || \
+		  echo "FAIL formal-sva bridge and memory $*: no bridge checker saw a line or an AWID used again" > $@; \
+		grep -qE 'lse_mem_port_sva .*: [1-9][0-9]* writes and [1-9][0-9]* reads checked, ([1-9][0-9]* writes behind a write, [0-9]+|[0-9]+ writes behind a write, [1-9][0-9]*) reads behind' \
+		  $(FORMAL_SVA_BUILD)/unit_$*.log || \
+		  echo "FAIL formal-sva bridge and memory $*: no memory port checker saw a request behind a write" > $@
 
 formal-sva-force:
