@@ -11,28 +11,40 @@ const
   SCENARIO_STASH:   5;  -- one line, stash requests
   SCENARIO_REBUILD: 6;  -- one line, its filter vector word lost and rebuilt
   SCENARIO_STASH_ISOLATE: 7;  -- one line, fewer stash requests, isolation
+  SCENARIO_EXIT:    8;  -- one line, orderly domain exit and re-entry, silent drops
+  SCENARIO_REBUILD_ATOMIC: 9;   -- one line, atomics against a lost vector word
+  SCENARIO_REBUILD_STASH:  10;  -- one line, stash requests against a lost vector word
+  SCENARIO_REBUILD_ISOLATE: 11; -- one line, isolation against a lost vector word
   SCENARIO: SCENARIO_COLLIDE;
   REQUESTERS:    (SCENARIO = SCENARIO_EXCL) ? 2 : 3;
   USED_LINES:    (SCENARIO = SCENARIO_COLLIDE) ? 2 : 1;
-  SILENT_DROP:   SCENARIO = SCENARIO_ISOLATE;
-  DOMAIN_EXIT:   SCENARIO = SCENARIO_ISOLATE;
-  ISOLATION:     SCENARIO = SCENARIO_ISOLATE | SCENARIO = SCENARIO_STASH_ISOLATE;
-  ATOMICS:       SCENARIO = SCENARIO_ATOMIC | SCENARIO = SCENARIO_EXCL;
+  SILENT_DROP:   SCENARIO = SCENARIO_ISOLATE | SCENARIO = SCENARIO_EXIT;
+  DOMAIN_EXIT:   SCENARIO = SCENARIO_EXIT;
+  ISOLATION:     SCENARIO = SCENARIO_ISOLATE | SCENARIO = SCENARIO_STASH_ISOLATE |
+                 SCENARIO = SCENARIO_REBUILD_ISOLATE;
+  ATOMICS:       SCENARIO = SCENARIO_ATOMIC | SCENARIO = SCENARIO_EXCL |
+                 SCENARIO = SCENARIO_REBUILD_ATOMIC;
   EXCLUSIVES:    SCENARIO = SCENARIO_EXCL;
-  STASHING:      SCENARIO = SCENARIO_STASH | SCENARIO = SCENARIO_STASH_ISOLATE;
-  VECTOR_ERRORS: SCENARIO = SCENARIO_REBUILD;
+  STASHING:      SCENARIO = SCENARIO_STASH | SCENARIO = SCENARIO_STASH_ISOLATE |
+                 SCENARIO = SCENARIO_REBUILD_STASH;
+  VECTOR_ERRORS: SCENARIO = SCENARIO_REBUILD | SCENARIO = SCENARIO_REBUILD_ATOMIC |
+                 SCENARIO = SCENARIO_REBUILD_STASH | SCENARIO = SCENARIO_REBUILD_ISOLATE;
 
   -- requests each scenario leaves out to stay within the time limit
-  READ_UNIQUE_ON:  SCENARIO != SCENARIO_EXCL & SCENARIO != SCENARIO_REBUILD;
-  CLEAN_UNIQUE_ON: SCENARIO = SCENARIO_COLLIDE | SCENARIO = SCENARIO_ISOLATE | SCENARIO = SCENARIO_REBUILD;
-  WRITE_EVICT_ON:  SCENARIO = SCENARIO_COLLIDE | SCENARIO = SCENARIO_ISOLATE;
-  WRITE_BACK_ON:   !EXCLUSIVES & !STASHING;
+  READ_UNIQUE_ON:  SCENARIO != SCENARIO_EXCL & !VECTOR_ERRORS;
+  CLEAN_UNIQUE_ON: SCENARIO = SCENARIO_COLLIDE | SCENARIO = SCENARIO_EXIT | SCENARIO = SCENARIO_REBUILD;
+  WRITE_EVICT_ON:  SCENARIO = SCENARIO_COLLIDE | SCENARIO = SCENARIO_EXIT;
+  WRITE_BACK_ON:   !EXCLUSIVES & !STASHING & SCENARIO != SCENARIO_REBUILD_ATOMIC &
+                   SCENARIO != SCENARIO_REBUILD_ISOLATE;
   WU_FULL_ON:      SCENARIO = SCENARIO_STASH;
   COMPARE_ON:      SCENARIO = SCENARIO_ATOMIC;
+  ATOMIC_LOAD_ON:  SCENARIO != SCENARIO_REBUILD_ATOMIC;
+  STASH_ONCE_ON:   SCENARIO != SCENARIO_REBUILD_STASH;
+  SELF_STASH_ON:   SCENARIO != SCENARIO_REBUILD_STASH;   -- a stash naming its own requester
   COMPARE_VALUES:  1;   -- AtomicCompare compares with 0 only, to keep the state count down
 
   -- writes per line (stores, atomics, write-uniques) before the counter stops
-  MAX_VALUE: (SCENARIO = SCENARIO_ATOMIC) ? 2 : 1;
+  MAX_VALUE: (SCENARIO = SCENARIO_ATOMIC | SCENARIO = SCENARIO_REBUILD_ATOMIC) ? 2 : 1;
   LPIDS:     (SCENARIO = SCENARIO_EXCL) ? 2 : 1;
 
   -- set to false to bring back a fault that the model found
@@ -42,6 +54,9 @@ const
   FIX_ISOLATED_OWNER_POISON:   true;
   FIX_PROXY_FWD_BEATS:         true;
   FIX_REBUILD_SNOOPS_REQUESTER: true;  -- a CleanUnique on a rebuild-pending way snoops its requester too
+  FIX_REBUILD_WRITES_SNOOP:     true;  -- an atomic or write-unique on a rebuild-pending way snoops every holder it may have
+  FIX_REBUILD_ISOLATED_POISON:  true;  -- a rebuild with no dirty answer poisons while an isolated cluster is unpurged
+  FIX_PURGE_WAITS_FOR_REBUILD:  true;  -- a request's own rebuild broadcast also holds off the end of a purge
 
 type
   Requester: scalarset(REQUESTERS);
@@ -194,6 +209,7 @@ type
     exec_wait: boolean;   -- an atomic or write-unique still has to write the line
     operand_poison: boolean;
     rebuilds: boolean;    -- found its way rebuild-pending and snooped every other cluster
+    rebuild_dirty: boolean;  -- a cluster answered that broadcast with dirty data
   end;
 
   MonitorEntry: record
@@ -205,6 +221,7 @@ type
     active: boolean;
     line: Line;
     wait: array [Requester] of boolean;
+    dirty: boolean;       -- a cluster answered with dirty data
   end;
 
 var
@@ -232,6 +249,7 @@ var
   vector_errors: 0..1;
   lost: array [Line] of boolean;     -- a unique or dirty copy went with an isolated cluster
   isolations: 0..1;
+  purge_done: boolean;   -- the isolated cluster's purge has ended
   line_user: array [Line] of Requester;   -- the one requester of a restricted line
 
 -- HELPERS
@@ -492,6 +510,12 @@ begin
   undefine filter.owner;
 end;
 
+-- an isolated cluster may still own lines the filter cannot name
+function Unpurged(): boolean;
+begin
+  return ISOLATION & isolations = 1 & !purge_done;
+end;
+
 -- line is held in the CAM by an active entry, as its line or its victim
 function LineBusy(l: Line; self: Entry): boolean;
 begin
@@ -736,6 +760,11 @@ begin
 
   -- an owner that answered without forwarding leaves the data to home
   entry[e].fwd := FWD_NONE;
+
+  -- a broadcast that found no dirty data cannot rule out an isolated owner
+  if entry[e].rebuilds & !entry[e].rebuild_dirty & Unpurged() & FIX_REBUILD_ISOLATED_POISON then
+    entry[e].lost_owner := true;
+  endif;
   switch entry[e].op
   case READ_SHARED, READ_UNIQUE, CLEAN_UNIQUE:
     if !entry[e].comp_sent then
@@ -792,7 +821,7 @@ end;
 
 procedure Decide(e: Entry);
 var r: Requester; l: Line; others: Count; o: Requester; has_owner: boolean;
-    t: Requester; op: ReqOp; lost_copy: boolean;
+    t: Requester; op: ReqOp; lost_copy: boolean; snooped: array [Requester] of boolean;
 begin
   r := entry[e].req;
   l := entry[e].line;
@@ -807,6 +836,7 @@ begin
   entry[e].operand_poison := false;
   entry[e].stash := false;
   entry[e].rebuilds := false;
+  entry[e].rebuild_dirty := false;
   for q: Requester do
     entry[e].snoop_wait[q] := false;
     entry[e].victim_wait[q] := false;
@@ -842,7 +872,6 @@ begin
 
   -- atomics, write-uniques and StashOnce take no filter way
   op := entry[e].op;
-  assert !(Rebuilding(l) & (IsAtomic(op) | IsStash(op))) "rebuild with atomics or stash is not modelled";
   if IsAtomic(op) | IsStash(op) then
     if IsStash(op) then
       t := entry[e].stash_to;
@@ -851,27 +880,37 @@ begin
     if op != STASH_ONCE_UNIQUE then
       MonitorClearOthers(l, r, entry[e].lpid);
     endif;
-    if (op = WRITE_UNIQUE_FULL | op = WRITE_UNIQUE_PTL) & FilterHolds(l, r) then
+    if (op = WRITE_UNIQUE_FULL | op = WRITE_UNIQUE_PTL) & FilterHolds(l, r) & !filter.rebuild then
       FilterDrop(r);
     endif;
-    if filter.valid & filter.tag = l & op != STASH_ONCE_UNIQUE then
+    -- a rebuild-pending way may hide any cluster: an atomic snoops every
+    -- cluster, a write-unique every other one, and the way is freed
+    for q: Requester do snooped[q] := false; endfor;
+    if Rebuilding(l) & op != STASH_ONCE_UNIQUE then
+      entry[e].rebuilds := true;
       for q: Requester do
-        if filter.present[q] then
-          entry[e].snoop_wait[q] := true;
-          if IsAtomic(op) then
-            SendSnoop(q, l, SNP_UNIQUE, q);
-          elsif entry[e].stash & q = t then
-            if op = WRITE_UNIQUE_FULL then SendSnoop(q, l, SNP_MAKE_INVALID_STASH, q);
-            else SendSnoop(q, l, SNP_UNIQUE_STASH, q);
-            endif;
-          elsif op = WRITE_UNIQUE_FULL then
-            SendSnoop(q, l, SNP_MAKE_INVALID, q);
-          else
-            SendSnoop(q, l, SNP_CLEAN_INVALID, q);
-          endif;
-        endif;
+        snooped[q] := FIX_REBUILD_WRITES_SNOOP & (IsAtomic(op) | q != r);
       endfor;
+      ClearFilter();
+    elsif filter.valid & filter.tag = l & op != STASH_ONCE_UNIQUE then
+      for q: Requester do snooped[q] := filter.present[q]; endfor;
     endif;
+    for q: Requester do
+      if snooped[q] then
+        entry[e].snoop_wait[q] := true;
+        if IsAtomic(op) then
+          SendSnoop(q, l, SNP_UNIQUE, q);
+        elsif entry[e].stash & q = t then
+          if op = WRITE_UNIQUE_FULL then SendSnoop(q, l, SNP_MAKE_INVALID_STASH, q);
+          else SendSnoop(q, l, SNP_UNIQUE_STASH, q);
+          endif;
+        elsif op = WRITE_UNIQUE_FULL & !entry[e].rebuilds then
+          SendSnoop(q, l, SNP_MAKE_INVALID, q);
+        else
+          SendSnoop(q, l, SNP_CLEAN_INVALID, q);
+        endif;
+      endif;
+    endfor;
     -- the stash snoop goes to the target whether it holds the line or not
     if entry[e].stash & !entry[e].snoop_wait[t] then
       entry[e].snoop_wait[t] := true;
@@ -1068,6 +1107,7 @@ begin
   undefine grant_queue;
   grant_queue_len := 0;
   isolations := 0;
+  purge_done := false;
   undefine line_user;
 end;
 
@@ -1177,7 +1217,7 @@ ruleset r: Requester; l: Line do
   end;
 
   rule "issue AtomicLoad"
-    ATOMICS & l < FULL_LINES & rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE &
+    ATOMICS & ATOMIC_LOAD_ON & l < FULL_LINES & rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE &
     writes_issued[l] < MAX_VALUE
   ==>
   begin
@@ -1518,9 +1558,10 @@ ruleset r: Requester; l: Line do
       -- rebuild broadcast: dirty data goes to the system cache
       done := true;
       maint.wait[r] := false;
-      if m.op = SNP_RESP_DATA then HomeWriteDirty(l, m.value, m.poison); endif;
+      if m.op = SNP_RESP_DATA then HomeWriteDirty(l, m.value, m.poison); maint.dirty := true; endif;
       if !exists q: Requester do maint.wait[q] endexists then
         assert Rebuilding(l) "rebuilt way changed under the maintenance entry";
+        if !maint.dirty & Unpurged() & FIX_REBUILD_ISOLATED_POISON then HomePoison(l); endif;
         ClearFilter();
         undefine maint;
         maint.active := false;
@@ -1544,8 +1585,12 @@ ruleset r: Requester; l: Line do
       elsif !done & entry[e].state = E_ACTIVE & entry[e].line = l & entry[e].snoop_wait[r] then
         done := true;
         entry[e].snoop_wait[r] := false;
-        if m.op = SNP_RESP_DATA then HomeWriteDirty(l, m.value, m.poison); endif;
-        if m.isolated & FilterOwner(l, r) then
+        if m.op = SNP_RESP_DATA then
+          HomeWriteDirty(l, m.value, m.poison);
+          if entry[e].rebuilds then entry[e].rebuild_dirty := true; endif;
+        endif;
+        -- once the way is rebuild pending, the owner it showed is unknown
+        if m.isolated & (FilterOwner(l, r) | (Rebuilding(l) & FIX_REBUILD_ISOLATED_POISON)) then
           entry[e].lost_owner := true;
           if FIX_ISOLATED_OWNER_POISON then HomePoison(l); endif;
         endif;
@@ -1627,7 +1672,7 @@ endruleset;
 -- the target may be any cluster, the requester and isolated ones included
 ruleset r: Requester; l: Line; t: Requester do
   rule "issue StashOnceUnique"
-    STASHING & l < FULL_LINES & rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE &
+    STASHING & STASH_ONCE_ON & (SELF_STASH_ON | t != r) & l < FULL_LINES & rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE &
     rq[r].line[l].state = I
   ==>
   begin
@@ -1644,7 +1689,7 @@ ruleset r: Requester; l: Line; t: Requester do
   end;
 
   rule "issue WriteUniquePtlStash"
-    STASHING & l < FULL_LINES & rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE &
+    STASHING & (SELF_STASH_ON | t != r) & l < FULL_LINES & rq[r].domain = IN_DOMAIN & rq[r].line[l].pend = NONE &
     rq[r].line[l].state = I & writes_issued[l] < MAX_VALUE
   ==>
   begin
@@ -1749,6 +1794,7 @@ begin
   l := filter.tag;
   maint.active := true;
   maint.line := l;
+  maint.dirty := false;
   for q: Requester do
     -- clusters outside the domain are answered by their port
     maint.wait[q] := true;
@@ -1774,6 +1820,19 @@ ruleset r: Requester do
     FilterDrop(r);
   end;
 endruleset;
+
+-- the purge ends once no filter way can name the isolated cluster, and never
+-- while a rebuild is waiting or running, by the maintenance entry or by a
+-- request that reached the pending way first
+rule "purge ends"
+  VECTOR_ERRORS & ISOLATION & isolations = 1 & !purge_done & !maint.active &
+  !(filter.valid & filter.rebuild) &
+  (!FIX_PURGE_WAITS_FOR_REBUILD | !exists e: Entry do entry[e].state = E_ACTIVE & entry[e].rebuilds endexists) &
+  forall r: Requester do rq[r].domain = ISOLATED -> !(filter.valid & filter.present[r]) endforall
+==>
+begin
+  purge_done := true;
+end;
 
 -- PROPERTIES
 

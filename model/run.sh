@@ -55,11 +55,15 @@ check() {
 
 check home_msg_collide lse_home_msg.m SCENARIO_COLLIDE stuck
 check home_msg_isolate lse_home_msg.m SCENARIO_ISOLATE stuck
+check home_msg_exit lse_home_msg.m SCENARIO_EXIT stuck
 check home_msg_atomic lse_home_msg.m SCENARIO_ATOMIC stuck
 check home_msg_excl lse_home_msg.m SCENARIO_EXCL stuck
 check home_msg_stash lse_home_msg.m SCENARIO_STASH stuck
 check home_msg_stash_isolate lse_home_msg.m SCENARIO_STASH_ISOLATE stuck
 check home_msg_rebuild lse_home_msg.m SCENARIO_REBUILD stuck
+check home_msg_rebuild_atomic lse_home_msg.m SCENARIO_REBUILD_ATOMIC stuck
+check home_msg_rebuild_stash lse_home_msg.m SCENARIO_REBUILD_STASH stuck
+check home_msg_rebuild_isolate lse_home_msg.m SCENARIO_REBUILD_ISOLATE stuck
 check home_pipe lse_home_pipe.m "" off
 
 exit $status

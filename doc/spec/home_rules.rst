@@ -115,3 +115,26 @@ two beats of one CompData. In particular, a snoop may arrive before or after
 the completion of the requester's own request, PCrdGrant may overtake
 RetryAck, and a forwarded CompData may arrive before the home has the owner's
 SnpRespFwded.
+
+Lost vector words
+-----------------
+
+A way whose vector word is lost keeps its line but not its holders until it is
+rebuilt (see Filter rebuild in the home slice specification). Requests that
+reach such a way before the rebuild are served as follows.
+
+* An atomic sends SnpUnique to every cluster, its requester included, and
+  works on the line once every answer is in.
+* A WriteUniquePtl or WriteUniqueFull sends SnpCleanInvalid to every cluster
+  but its requester. A stash target gets its stash snoop in place of that
+  SnpCleanInvalid.
+* Once every answer of such an atomic or write-unique is in, no cluster holds
+  the line, so the pending way is freed. The maintenance entry then finds no
+  pending way and retires without a snoop.
+* A StashOnceUnique sends only its stash snoop and leaves the way pending.
+
+While an isolated cluster's purge has not ended, it may own a line that no
+filter way names. A broadcast for a lost vector word, by the maintenance entry
+or by a request that reached the pending way first, that gets no dirty data in
+that time delivers the line poisoned and leaves it poisoned in the system
+cache until it is fully written, as for an isolated owner.
