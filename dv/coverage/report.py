@@ -66,8 +66,9 @@ def read_exclusions(path):
 
     A pattern is a file glob, a file with a line or line range (FILE:10-20),
     or a file with a function name (FILE@NAME) for the body of that function.
-    A pattern that starts with "cover:" names cover point bins instead, as a
-    glob over GROUP.BIN, and goes to the second list.
+    A pattern that starts with "cover:" names cover point bins instead, as
+    GROUP.BIN where only "*" is a wildcard (bin names hold brackets), and goes
+    to the second list.
     """
     rows = []
     bins = []
@@ -80,7 +81,8 @@ def read_exclusions(path):
                 raise SystemExit(f"{path}:{number}: exclusion without a reason")
             pattern = parts[0]
             if pattern.startswith("cover:"):
-                bins.append([pattern[len("cover:"):], 0])
+                text = re.escape(pattern[len("cover:"):]).replace(r"\*", ".*")
+                bins.append([pattern[len("cover:"):], 0, re.compile(text + "$")])
                 continue
             first, last = 0, sys.maxsize
             match = re.match(r"^(.*):(\d+)(?:-(\d+))?$", pattern)
@@ -217,7 +219,7 @@ def main():
         for group in sorted(groups):
             for name, count in sorted(groups[group]):
                 for row in bin_exclusions:
-                    if fnmatch.fnmatchcase(f"{group}.{name}", row[0]):
+                    if row[2].match(f"{group}.{name}"):
                         row[1] += 1
                         excluded_bins.append((f"{group}.{name}", count))
                         break
@@ -227,7 +229,7 @@ def main():
         counted_hit = bins_hit - sum(count > 0 for _, count in excluded_bins)
         print(f"cover points less {len(excluded_bins)} excluded: {counted_hit}/{counted} bins hit"
               f" = {percent(counted_hit, counted):.1f}%")
-        for pattern, matched in bin_exclusions:
+        for pattern, matched, _ in bin_exclusions:
             if not matched:
                 contradicted.append(f"exclusion cover:{pattern} matches no bin")
         for name, count in excluded_bins:
