@@ -899,6 +899,8 @@ class hn_env;
     final_sweep(pool);
     hn_report::check(mem.error_beats > 0, "no memory read error was returned");
     hn_report::check(ref_model.poisoned_reads > 0, "no poisoned line reached a requester");
+    hn_report::check(counted("CompData beat with DERR") > 0,
+                     "no CompData made from a failed memory read carried DERR");
   endtask
 
   // ReadShared and Evict on lines the cache holds, no snoops

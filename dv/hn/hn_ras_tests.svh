@@ -13,6 +13,7 @@ task run_ras_tests(string name, output bit known);
     "broadcast_atomic": test_broadcast_atomic();
     "error_syndromes": test_error_syndromes();
     "filter_injector_words": test_filter_injector_words();
+    "error_sources": test_error_sources();
     default: known = 0;
   endcase
 endtask
@@ -651,11 +652,13 @@ endtask
 // With a single-bit error on every filter read, each request's record tells
 // which of the 32 words of the row took it: a tag or a vector word (syndrome
 // bit 12) and its way (bits 11 to 8). Over 48 requests both kinds and most
-// ways must be seen, every error corrected and counted.
+// ways must be seen, every error corrected and counted, and INJ_LAST must name
+// the recorded word. Then WORD_SEL aims the injector at each kind alone.
 task test_filter_injector_words();
   int unsigned words[2][16];
   int unsigned kinds = 0;
   int unsigned ways = 0;
+  int unsigned single_injections = 0;
   logic [31:0] status;
   logic [31:0] syndrome;
   logic [31:0] injected;
@@ -698,5 +701,142 @@ task test_filter_injector_words();
   hn_report::check(injected >= lines.size(), $sformatf(
                    "INJ_SINGLE_COUNT %0d for %0d requests", injected, lines.size()));
   cfg_expect(12'h090, injected, "ERR_CE_COUNT against INJ_SINGLE_COUNT", 32'h0000_ffff);
+
+  // One read in four takes an error. After a request that took exactly one,
+  // INJ_LAST names the word of the record.
+  begin
+    line_addr_t sparse[$];
+    fresh_lines(48, sparse);
+    cfg_write(12'h180, 32'h0000_0201);
+    foreach (sparse[i]) begin
+      logic [31:0] count_before;
+      logic [31:0] count_after;
+      logic [31:0] last;
+      clear_record();
+      cfg_read(12'h18c, count_before);
+      issue_wait(i % clusters, REQ_READ_SHARED, sparse[i]);
+      cfg_read(12'h18c, count_after);
+      cfg_read(12'h194, last);
+      cfg_read(12'h08c, syndrome);
+      if (count_after == count_before + 1) begin
+        hn_report::check(
+            last[31] && !last[8] && last[4:0] == {syndrome[12], syndrome[11:8]}, $sformatf(
+            "request %0d: INJ_LAST %08h, the record names word %0d", i, last,
+            {syndrome[12], syndrome[11:8]}));
+        single_injections++;
+      end
+    end
+    cfg_write(12'h180, 32'h0);
+    clear_record();
+    hn_report::check(single_injections > 0, "no request took exactly one injected error");
+    final_sweep(sparse);
+  end
+
+  // aimed at one kind of word
+  for (int kind = 1; kind <= 2; kind++) begin
+    line_addr_t more[$];
+    fresh_lines(12, more);
+    cfg_write(12'h198, 32'(kind));
+    cfg_expect(12'h198, 32'(kind), "INJ_WORD_SEL");
+    cfg_write(12'h180, 32'h0000_0001);
+    foreach (more[i]) begin
+      issue_wait(i % clusters, REQ_READ_SHARED, more[i]);
+      cfg_read(12'h08c, syndrome);
+      hn_report::check(syndrome[23:16] == 8'd4 && syndrome[12] == (kind == 2), $sformatf(
+                       "WORD_SEL %0d: ERR_SYNDROME %08h", kind, syndrome));
+      clear_record();
+    end
+    cfg_write(12'h180, 32'h0);
+    final_sweep(more);
+  end
+  cfg_write(12'h198, 32'h0);
+  final_sweep(lines);
+endtask
+
+// PARITY AND PROTOCOL RECORDS
+// Header parity on each channel towards the slice, a data byte with bad parity
+// in write data, and RSP and DAT opcodes the slice does not take. A flit with
+// bad header parity is used as received, so its request completes as usual.
+task expect_source(int cls, int source, bit addr_valid, pa_t address, logic [15:0] syndrome_low,
+                   string what);
+  logic [31:0] status;
+  logic [31:0] addr_lo;
+  logic [31:0] addr_hi;
+  logic [31:0] syndrome;
+  cfg_read(12'h080, status);
+  cfg_read(12'h084, addr_lo);
+  cfg_read(12'h088, addr_hi);
+  cfg_read(12'h08c, syndrome);
+  hn_report::check(
+      status[0] && status[5:4] == 2'(cls) && status[2] == addr_valid &&
+          syndrome == {8'h00, 8'(source), syndrome_low} &&
+          (!addr_valid || {addr_hi[15:0], addr_lo} == address), $sformatf(
+      "%s: ERR_STATUS %08h ERR_ADDR %04h_%08h ERR_SYNDROME %08h, expected class %0d, source %0d, syndrome %04h%s",
+      what, status, addr_hi[15:0], addr_lo, syndrome, cls, source, syndrome_low,
+      addr_valid ? $sformatf(", address %0h", address) : ""));
+  cfg_write(12'h080, 32'h1);
+  run(4);
+endtask
+
+task test_error_sources();
+  line_addr_t lines[$];
+  logic [31:0] value;
+  int unsigned granule = 2;
+  fresh_lines(6, lines);
+  clear_record();
+  cfg_write(12'h24c, 32'h0);
+
+  // header parity: REQ with the request's address, then RSP and DAT
+  xp.bad_header_next[0] = 1'b1;
+  issue_wait(0, REQ_READ_SHARED, lines[0]);
+  expect_source(3, 0, 1, addr_of(lines[0]), 16'd1, "REQ header parity");
+  xp.bad_header_next[1] = 1'b1;
+  issue_wait(1, REQ_READ_SHARED, lines[1]);
+  run(50);
+  expect_source(3, 0, 0, '0, 16'd2, "RSP header parity");
+  xp.bad_header_next[3] = 1'b1;
+  issue_wait(clusters, REQ_WRITE_UNIQUE_FULL, lines[2]);
+  run(50);
+  expect_source(3, 0, 0, '0, 16'd3, "DAT header parity");
+  issue_wait(2, REQ_READ_SHARED, lines[2]);
+
+  // data parity: the granule of the bad byte is poisoned, and the record
+  // names the beat's granules and data_id
+  ref_model.poison_may_grow = 1;
+  xp.bad_data_byte_next = 8 * granule + 5;
+  issue_wait(clusters, REQ_WRITE_UNIQUE_FULL, lines[3]);
+  run(50);
+  begin
+    logic [31:0] syndrome;
+    int unsigned beat;
+    cfg_read(12'h08c, syndrome);
+    beat = syndrome[8];
+    expect_source(1, 1, 0, '0, {7'b0, syndrome[8], 4'b0, 4'(1 << granule)},
+                  "data parity in write data");
+    issue_wait(3, REQ_READ_SHARED, lines[3]);
+    hn_report::check(requesters[3].poison[lines[3]][4*beat+granule], $sformatf(
+                     "granule %0d of beat %0d not poisoned after a data parity error, poison %02h",
+                     granule, beat, requesters[3].poison[lines[3]]));
+  end
+
+  // RSP and DAT opcodes the slice does not take
+  begin
+    rsp_flit_t bad_rsp = '0;
+    dat_flit_t bad_dat = '0;
+    bad_rsp.tgt_id = home_id;
+    bad_rsp.src_id = requesters[0].id;
+    bad_rsp.opcode = rsp_op_e'(4'hf);
+    send_rsp(seal_rsp(bad_rsp));
+    run(20);
+    expect_source(3, 2, 0, '0, 16'd1, "RSP opcode not taken");
+    bad_dat.tgt_id = home_id;
+    bad_dat.src_id = requesters[0].id;
+    bad_dat.opcode = dat_op_e'(4'h9);
+    send_dat(seal_dat(bad_dat));
+    run(20);
+    expect_source(3, 2, 0, '0, 16'd2, "DAT opcode not taken");
+  end
+  cfg_read(12'h24c, value);
+  hn_report::check(value == 2, $sformatf("PROTOCOL_ERRORS %0d after two bad opcodes", value));
   final_sweep(lines);
 endtask

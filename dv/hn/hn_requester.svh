@@ -65,6 +65,7 @@ class hn_requester;
   int unsigned wb_data_delay = 0;
   int unsigned fwd_percent = 80;
   int unsigned keep_percent = 50;
+  int unsigned once_keep_dirty_percent = 0;  // SnpOnce and SnpOnceFwd in UD answered with code 2
   int unsigned store_poison_percent = 0;
   int unsigned snoop_delay_min = 0;
   int unsigned snoop_delay_max = 0;
@@ -639,6 +640,13 @@ class hn_requester;
           dat.src_id == txn.data_src && dat.resp == txn.resp && dat.dbid == txn.data_dbid, {
           what, ": beats of one line disagree"});
     end
+    // DERR marks a beat made from a failed memory read, every granule poisoned
+    if (dat.resp_err == RESP_ERR_DERR) begin
+      hn_report::check(dat.poison == '1, $sformatf(
+                       "%s: CompData beat %0d with DERR has poison %01h, not every granule",
+                       what, beat, dat.poison));
+      env.count("CompData beat with DERR");
+    end
     txn.beats[beat] = 1'b1;
     txn.data_src = dat.src_id;
     txn.resp = dat.resp;
@@ -840,6 +848,11 @@ class hn_requester;
               forward(snp, RESP_I, st == ST_SD ? RESP_SD : st == ST_UC ? RESP_UC : RESP_SC);
               return;
             end
+            if (hn_rng::chance(once_keep_dirty_percent)) begin
+              forward(snp, RESP_I, RESP_UC);
+              env.count("SnpOnceFwd kept UD");
+              return;
+            end
           end
           default: begin
             if (!(dirty && snp.do_not_go_to_sd)) begin
@@ -885,7 +898,10 @@ class hn_requester;
                     0);
       end
       SNP_ONCE, SNP_ONCE_FWD: begin
-        if (dirty) begin
+        if (st == ST_UD && hn_rng::chance(once_keep_dirty_percent)) begin
+          snoop_reply(snp, RESP_UC, 0);
+          env.count("SnpOnce kept UD");
+        end else if (dirty) begin
           snoop_reply(snp, RESP_I_PD, 1);
           set_line(line, ST_I, "SnpOnce");
         end else begin

@@ -29,6 +29,7 @@ task run_more_tests(string name, output bit known);
     "isolated_partial": test_isolated_partial();
     "reset_traffic": test_reset_traffic();
     "registers": test_registers();
+    "once_keep_dirty": test_once_keep_dirty();
     default: known = 0;
   endcase
 endtask
@@ -1509,4 +1510,47 @@ task test_registers();
     cfg_expect(12'h250 + 4 * p, 32'h0, $sformatf("PORT_OUT%0d when idle", p));
   cfg_expect(12'h240, 32'h0001_0000, "STATUS when idle", 32'h0001_00ff);
   final_sweep(pool);
+endtask
+
+// SNPONCE ANSWERED FROM UD WITH CODE 2
+// The UD owner answers the snoop of a ReadOnce from another cluster or an I/O
+// requester (SnpOnceFwd or SnpOnce) with code 2 and stays UD. The reader must
+// get the owner's value, the home must write nothing to memory, and a later
+// ReadShared must still find the dirty value.
+task test_once_keep_dirty();
+  line_addr_t lines[$];
+  fresh_lines(8, lines);
+  behave_all(100, 100);
+  requesters[1].once_keep_dirty_percent = 100;
+  foreach (lines[i]) begin
+    int reader = (i % 2) ? clusters : 2;
+    int unsigned writes = 0;
+    line_data_t owned;
+    make_dirty(1, lines[i]);
+    requesters[1].store_value(lines[i], hn_rng::data(), '0);
+    owned = requesters[1].data[lines[i]];
+    start_log();
+    issue_wait(reader, REQ_READ_ONCE, lines[i]);
+    foreach (port_log[k])
+      if (port_log[k].from_slice && port_log[k].channel == 0 && port_log[k].line == lines[i] &&
+          port_log[k].opcode inside {int'(REQ_WRITE_NO_SNP_FULL), int'(REQ_WRITE_NO_SNP_PTL)})
+        writes++;
+    hn_report::check(requesters[1].state_of(lines[i]) == ST_UD, $sformatf(
+                     "%s: owner left %s", requesters[reader].name,
+                     state_name(requesters[1].state_of(lines[i]))));
+    hn_report::check(writes == 0, $sformatf(
+                     "ReadOnce of %s: %0d memory writes of a line its owner kept dirty",
+                     requesters[reader].name, writes));
+    issue_wait(3, REQ_READ_SHARED, lines[i]);
+    hn_report::check(requesters[3].data[lines[i]] == owned, $sformatf(
+                     "ReadShared after the ReadOnce of %s does not get the owner's value",
+                     requesters[reader].name));
+  end
+  logging = 0;
+  // the slice forwards the ReadOnce of an I/O requester too, so SnpOnce may not be seen
+  hn_report::check(counted("SnpOnceFwd kept UD") + counted("SnpOnce kept UD") >= lines.size(),
+                   $sformatf("owner kept UD through SnpOnceFwd %0d and SnpOnce %0d times",
+                             counted("SnpOnceFwd kept UD"), counted("SnpOnce kept UD")));
+  requesters[1].once_keep_dirty_percent = 0;
+  final_sweep(lines);
 endtask

@@ -34,6 +34,11 @@ class hn_xp_model;
   rsp_flit_t held_rsp[$];
   longint unsigned held_due[$];
 
+  // parity faults on the next flit towards the slice: header parity per
+  // channel, and one data byte of the next write data beat
+  bit [HnChannels-1:0] bad_header_next = '0;
+  int bad_data_byte_next = -1;
+
   // observation for the latency and throughput tests
   longint unsigned last_req_sent;
   req_flit_t last_req;
@@ -288,6 +293,8 @@ class hn_xp_model;
       flits_in[0]++;
       last_req_sent = hn_report::cycle;
       last_req = flit;
+      if (bad_header_next[0]) flit.hdr_par = ~flit.hdr_par;
+      bad_header_next[0] = 1'b0;
       env.port_event(0, 0, flit.src_id, int'(flit.opcode), int'(flit.txn_id), flit.addr);
       vif.xp_hn_req <= '{valid: 1'b1, flit: flit};
     end else begin
@@ -298,6 +305,8 @@ class hn_xp_model;
       credits[1]--;
       flits_in[1]++;
       env.port_event(0, 1, flit.src_id, int'(flit.opcode), int'(flit.txn_id), '0);
+      if (bad_header_next[1]) flit.hdr_par = ~flit.hdr_par;
+      bad_header_next[1] = 1'b0;
       vif.xp_hn_rsp <= '{valid: 1'b1, flit: flit};
     end else begin
       vif.xp_hn_rsp <= '0;
@@ -307,6 +316,13 @@ class hn_xp_model;
       credits[3]--;
       flits_in[3]++;
       env.port_event(0, 3, flit.src_id, int'(flit.opcode), int'(flit.txn_id), '0);
+      if (bad_header_next[3]) flit.hdr_par = ~flit.hdr_par;
+      bad_header_next[3] = 1'b0;
+      if (bad_data_byte_next >= 0 &&
+          flit.opcode inside {DAT_NON_COPY_BACK_WR_DATA, DAT_COPY_BACK_WR_DATA}) begin
+        flit.data_par[bad_data_byte_next] = ~flit.data_par[bad_data_byte_next];
+        bad_data_byte_next = -1;
+      end
       vif.xp_hn_dat <= '{valid: 1'b1, flit: flit};
     end else begin
       vif.xp_hn_dat <= '0;

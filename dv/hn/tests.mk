@@ -11,7 +11,8 @@ HNV_PASS := core random_core smoke writeback_race one_line_per_slot busy_victim 
   model_writeback_snoop model_backinv_unique model_isolated_owner model_isolated_forward \
   model_isolated_grants array_errors error_table scrub_patrol isolation_purge ce_victim \
   model_read_after_eviction isolated_victim isolated_partial tag_dirty_flip purge_busy_set \
-  vector_rebuild broadcast_clean_unique error_syndromes filter_injector_words
+  vector_rebuild broadcast_clean_unique error_syndromes filter_injector_words error_sources \
+  once_keep_dirty
 
 # the rest of the small build; the large build runs the random test
 HNV_MORE := random random_backpressure retry collide filter_evict memory_errors \
