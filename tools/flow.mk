@@ -2,7 +2,11 @@
 # refers to these variables only.
 
 SIM := poppy sim
-SIM_FLAGS := --timescale 1ns/1ps
+# Runs of one testbench differ in plusargs and seed only, so they share one
+# compiled image from the cache. Poppy checks the sources against the entry
+# and compiles again when any of them changed.
+SIM_CACHE := $(abspath $(BUILD_DIR))/sim-cache
+SIM_FLAGS := --timescale 1ns/1ps --cache $(SIM_CACHE)
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 
 # $(call sim_run,SOURCES,TOP,SEED)
@@ -19,6 +23,6 @@ tool-versions:
 
 # Every tool the checks call must be present; a missing one fails the run.
 tool-check:
-	@for tool in poppy gatesyn verilator verilator_coverage slang sby yosys python3 timeout; do \
+	@for tool in poppy gatesyn verilator verilator_coverage slang sby yosys yosys-abc yices-smt2 python3 timeout; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
