@@ -121,3 +121,7 @@ SYN_LARGE_MODELS := \
   lse_hn_slice::lse_hn_slice_large \
   lse_io_bridge::lse_io_bridge_large \
   lse_io_home::lse_io_home
+
+# The whole large build keeps its units, so each unit shape is built once
+# instead of the whole being optimized flat, which ran out of memory.
+lse_noc_large_KEEP := $(SYN_LARGE_BOXES)
