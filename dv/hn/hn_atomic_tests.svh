@@ -1410,7 +1410,9 @@ task test_atomic_cancel();
                                  make_operand(ops[i], size, offset, 1, line), '0, '0, 1);
       wait_line(r, line);
       hn_report::check(txn.done, {what, ": not complete"});
-      run(20);
+      // AtomicStore is complete once its operand leaves, and the cancel is
+      // recorded when the slice has taken it
+      run(200);
       cfg_read(12'h080, status);
       cfg_read(12'h084, address);
       cfg_read(12'h08c, syndrome);

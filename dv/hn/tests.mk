@@ -28,10 +28,8 @@ HNV_PASS += $(HNV_ATOMIC)
 # serialization against victim releases
 HNV_CAM := victim_release_alloc
 HNV_PASS += $(HNV_CAM)
-
-# written ahead of the slice functions they test, so they fail until those land
-HNV_AHEAD := broadcast_atomic atomic_cancel
-HNV_ALL := $(HNV_PASS) $(HNV_MORE) $(HNV_AHEAD)
+HNV_PASS += broadcast_atomic atomic_cancel
+HNV_ALL := $(HNV_PASS) $(HNV_MORE)
 HNV_LARGE := random
 
 UNIT_TESTS += test-hn
