@@ -187,8 +187,29 @@ is replayed. Passes of one line never overlap, so atomics to one line run in
 the order the tracker accepted them, and atomics to different lines run in
 parallel, up to eight with an operand entry each.
 
-A LOST filter way is not searched for an atomic: its first pass does not
-start the broadcast invalidation that reads and writes do.
+An atomic that misses every good way of a set with a LOST way, or meets the
+pending way of its own line, starts the broadcast of the LOST ways (home
+slice notes, LOST ways) on its first pass. That pass still reserves the
+operand entry and sends DBIDResp, and it is replayed while no operand entry
+is free. The requester is snooped too. At the completion pass dirty data
+from a cluster is the old value and frees the LOST way, as for the other
+requests. Without dirty data the atomic does not decide again as the others
+do, because it needs no filter way: the completion pass brings the cache copy
+or a memory read into the slot at once.
+
+Cancelled operands
+^^^^^^^^^^^^^^^^^^
+
+A WriteDataCancel beat for an entry that holds an operand entry is routed to
+the buffer like an operand beat and sets the cancel flag of that operand
+entry, which the next allocation of the entry clears. The ALU pass of a
+cancelled operand runs as AtomicStore SET with a zero operand, which leaves
+the line and its poison as they were. At L+8 the result reads the flag again:
+the CompData of AtomicLoad, AtomicSwap or AtomicCompare goes out with zero
+data, every poison bit set and NDERR, and a registered error event (source 2,
+uncorrected, the atomic's address, syndrome 5) reaches the record a cycle
+later and counts in ``PROTOCOL_ERRORS``. The entry then installs and retires
+as after any atomic.
 
 Exclusive monitor
 ^^^^^^^^^^^^^^^^^
