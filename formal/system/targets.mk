@@ -25,8 +25,9 @@ $(SYSTEM_BUILD)/%.result: formal-force
 # RANDOM RUNS OF THE HARNESS
 # The proof harness in the simulator for 20,000 cycles, with and without the
 # mesh. The assertions are the proofs' own and the covers must be seen.
-# sim-system-grant-queue runs the harness with a grant queue of 2 and fails
-# (see formal/FINDINGS.rst), so it is not part of sim-system.
+# sim-system-grant-queue runs the harness with Requesters at 2, which made a
+# requester starve before the grant queues got their spare entry (see
+# formal/FINDINGS.rst).
 SYSTEM_SIM_SOURCES = $(shell awk '/^lse_pkg|^lse_fifo|^lse_credit|^lse_arb|^lse_reset|^lse_secded|^lse_ras|^lse_cfg/ { print "rtl/common/" $$0; next } \
 	/^lse_hn_/ { print "rtl/hn/" $$0; next } /^lse_xp|^lse_mesh/ { print "rtl/xp/" $$0; next } { print "formal/system/" $$0 }' formal/system/sys_files.f) \
 	formal/system/lse_sys_formal.sv formal/system/tb_sys_random.sv
