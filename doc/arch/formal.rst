@@ -857,7 +857,7 @@ Properties. They are immediate assertions in the harness:
        RetryAck
 
 The two bounds are ours, not the specification's. In the runs of ``make
-sim-system`` the longest waits were 89 and 58 cycles. A resent request is
+sim-system`` the longest waits were 101 and 71 cycles. A resent request is
 timed from its resend.
 
 Covers. ``c_request_completes``, ``c_line_moves`` (a cluster that held the
@@ -952,12 +952,12 @@ register before writing it would be missed. The mesh proofs use it too, where
 it made no difference to the run time. smtbmc bitwuzla was not run on the
 slice, because it was slower than yices on the mesh alone.
 
-What the depths mean. In the random runs the first request completed after 38
-to 47 cycles, the first grant came after 49 to 60, and every cover of the
-system proofs had been seen by cycle 74 to 124. The cover search on direct
+What the depths mean. In the two runs of ``make sim-system`` the first
+request completed at cycle 39 and 47, the first grant came at 50 and 59, and
+every cover of the system proofs had been seen by cycle 95 and 108. The cover search on direct
 links shows that no request can complete within 21 cycles of reset. Each step
 of the slice proofs took about twice as long as the one before, so the 40 to
-120 steps needed for the covers are out of reach, on the mesh and on direct
+110 steps needed for the covers are out of reach, on the mesh and on direct
 links alike.
 
 Missed:

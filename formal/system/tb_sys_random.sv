@@ -50,9 +50,21 @@ module tb_sys_random;
   int unsigned resent;
   int unsigned answer_max;
   int unsigned grant_max;
+  int unsigned first_completion;
+  int unsigned first_grant;
+  int unsigned first_move;
+  int unsigned first_race;
+  int unsigned first_resent;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (completions == 0 && u_harness.request_completed != '0) first_completion = cycle;
+    if (grants == 0 && (u_harness.grant_received & {2{u_harness.line_waits_grant != '0}}) != '0)
+      first_grant = cycle;
+    if (moves == 0 && u_harness.moved != '0) first_move = cycle;
+    if (races == 0 && u_harness.snoop_meets_writeback != '0) first_race = cycle;
+    if (resent == 0 && (u_harness.request_completed & u_harness.line_resent) != '0)
+      first_resent = cycle;
     completions += $countones(u_harness.request_completed);
     grants += $countones(u_harness.grant_received & {2{u_harness.line_waits_grant != '0}});
     moves += $countones(u_harness.moved);
@@ -76,6 +88,8 @@ module tb_sys_random;
              resent);
     $display("tb_sys_random: longest wait %0d cycles for an answer, %0d for a grant", answer_max,
              grant_max);
+    $display("tb_sys_random: first completion at %0d, grant %0d, move %0d, race %0d, resent %0d",
+             first_completion, first_grant, first_move, first_race, first_resent);
     if (completions == 0 || grants == 0 || moves == 0 || races == 0 || resent == 0)
       $error("tb_sys_random: a cover was not reached");
     $finish;
