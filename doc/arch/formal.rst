@@ -772,8 +772,8 @@ alone. Everything lives in ``formal/system``.
 The slice is ``lse_hn_slice`` with 2 clusters, 4 tracker entries, 4 cache
 sets, 4 filter sets, one memory port and one slice. The ways of the system
 cache and the filter (16 each) are package constants and not parameters, so
-they stay at 16. ``Requesters``, the depth of the grant queues, is 3 (see
-formal/FINDINGS.rst for 2). The two lines are 0x1000 and 0x1040.
+they stay at 16. ``Requesters`` is 3 (formal/FINDINGS.rst tells why 2 was
+avoided). The two lines are 0x1000 and 0x1040.
 
 Abstractions and assumptions:
 
