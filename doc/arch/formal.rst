@@ -565,9 +565,9 @@ every hardware thread and 300 s):
      - 183 s
      - no error
    * - ``home_msg_rebuild``
-     - 298,479
-     - 1,184,254
-     - 52 s
+     - 324,342
+     - 1,277,790
+     - 84 s
      - no error
    * - ``home_pipe`` (with atomics)
      - 433,094
@@ -577,8 +577,11 @@ every hardware thread and 300 s):
 
 The same run passed collide and isolate (458,060 and 1,337,659 states).
 Isolate took 419 s on two threads, which is over the default limit of
-300 s. The times under Home protocol models were taken with every hardware
-thread, which is the default.
+300 s, so it was split (see Home protocol models). After that change the
+rebuild run above was repeated with the default limit, where a flag for dirty
+answers to a request's own rebuild broadcast added states, and the atomic
+run again gave 473,563 states in 103 s. The times under Home protocol models
+were taken with every hardware thread, which is the default.
 
 We had to decide the following where the specification was silent:
 
@@ -712,8 +715,9 @@ Test cases from these scenarios, expected for the fixed design:
 The scenarios leave out StashOnceShared and WriteUniqueFull without a stash
 target (their flows differ only in the snoop sent), AtomicSwap, compare
 values other than 0, refused atomics, the operand buffer running full, QoS
-classes, atomics and stash requests on a rebuild-pending way, and isolation
-during a rebuild, whose poison rule is therefore not checked.
+classes. Atomics, stash requests and isolation on a rebuild-pending way are
+checked in three further scenarios (see Lost vector words with atomics,
+stash and isolation under Home protocol models).
 
 The pipeline model (see Pipeline model) also takes atomic requests. The
 request pass snoops the line's holder and frees the line's filter way without
@@ -733,6 +737,164 @@ states. The model takes these latencies from the slice and does not hold the
 tracker's one pass request per entry or the hit queue room that replays the
 ALU pass.
 
+I/O bridge and memory port
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We check the ordering rules of the I/O bridge and the memory port with
+bounded proofs. Each harness instances the unit unchanged, drives its ports
+from nondeterministic legal masters, homes and memories, and replaces the
+register file wrapper by a model that returns a free word on every read
+(``formal/io/lse_ram_1r1w_free.sv``), so no stored data enters the proof.
+Data, poison and byte enables are held at zero, which the ordering logic
+never reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit and size
+     - engine
+     - result
+     - time (s)
+   * - ``mem_order``
+     - ``lse_mem_port``, 2 read slots, 2 write request entries, 2 staging
+       buffers, 2 AXI write slots, 2-entry REQ queue
+     - smtbmc bitwuzla
+     - bounded to depth 16
+     - 32
+   * - ``mem_order_reach``
+     - as ``mem_order``, memory and links always ready
+     - smtbmc bitwuzla
+     - covers reached within 16 cycles
+     - 11
+   * - ``io_order``
+     - ``lse_io_bridge`` at its full size, port 0 active
+     - smtbmc bitwuzla
+     - bounded to depth 12
+     - 349
+   * - ``io_order_reach`` (in ``formal/io/full``)
+     - as ``io_order``, links and masters always ready
+     - smtbmc bitwuzla
+     - covers reached within 12 cycles
+     - 506
+
+``make formal`` runs the first three with the other proofs, which took about
+170 s of CPU time together. The bridge's covers took 238 s of CPU time on
+their own, which would take the share of these proofs in CI past five minutes,
+so they run with the deeper proofs in ``formal/mem/full`` and
+``formal/io/full`` (``make formal-mem-full`` and ``make formal-io-full``),
+which CI does not call. Times are wall-clock times on a shared host running
+many other jobs.
+
+Memory port. The home sends ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl only
+on REQ credits it holds, writes data only for a DBID it was given and only
+once per beat, and sends no write for a line while its read of that line is
+out. Every request goes to line 0, which is watched, or to line 1, and the
+deep runs keep that too. The harness tells watched requests apart by the top
+TxnID bit, which the port only echoes, and gives each one the number of
+watched writes that arrived before it as its QoS, which the port only copies
+to AXI. The memory takes AW, W and AR at will, answers a write only after its
+AW and its last W beat, and returns the two beats of a read in order on any
+free ID. We prove:
+
+- no AW of the watched line leaves while an earlier AW of it has no B, so the
+  line never has two writes on AXI,
+- the AW of the watched line carries the QoS of the next write in arrival
+  order, so writes reach memory in the order they arrived,
+- the AR of a watched read leaves only after the B of every watched write
+  that arrived before the read,
+- CompDBIDResp never repeats a DBID whose data is still owed, AXI IDs stay
+  within the slots, and no flit leaves without a credit.
+
+Two writes of the watched line are in the port together from cycle 6, and a
+read arrives behind a write from cycle 7 (``mem_order_reach``). The second
+write and the read behind it leave only after the first write's B, near
+cycle 20, so within the CI depth of 16 the proof shows that neither leaves
+early. ``formal/mem/full`` runs the same proof to depth 26 and covers both
+leaving after the B (``c_second_write_issued``, ``c_read_behind_write``).
+
+I/O bridge. The masters keep every valid and its payload until it is taken
+and send W beats only for AW bursts already taken. Bursts of port 0 with the
+watched AWID are numbered in AW order in their QoS, which the bridge copies
+into every request of the burst, and are INCR bursts of one or two whole
+lines, so the harness knows how many requests each makes. In the CI run
+every burst stays in lines 0 to 3 and line 0 is watched. The homes keep one
+record per TxnID from the first REQ flit on. They may retry a request once,
+grant a retried one later, and answer with CompData beats, ReadReceipt,
+DBIDResp, Comp or CompDBIDResp (DBID equal to the TxnID), each only where
+the protocol allows it, and only on credits the bridge granted. A request is
+complete by the bridge's rules: a read when both CompData beats are in, a
+write when it has Comp or CompDBIDResp and both data beats have left. We
+prove:
+
+- a first REQ flit to the watched line leaves only while no request of that
+  line is in flight, a retried one included,
+- a write request of a watched burst leaves only once every request of every
+  earlier watched burst is complete,
+- a first REQ flit uses a free TxnID, a resend follows a RetryAck and a
+  PCrdGrant, write data goes only to a request that has its DBID and once per
+  beat, and REQ and DAT flits leave only on credits.
+
+A request leaves for the watched line while two bursts that start in it are
+in the bridge by cycle 8, and the first request of a watched burst leaves
+while a second watched burst waits by cycle 11 (``io_order_reach``). A second
+request to a line and the second burst's requests leave only after the first
+is complete, later than the CI depth, so the CI run shows only that none
+leaves early. ``formal/io/full`` holds a run of all three ports with free addresses to
+depth 16 and covers of the waiting requests leaving to depth 24. Neither was
+run to completion (see below).
+
+The proofs are bounded. The deep runs in ``formal/mem/full`` (depth 26) and
+``formal/io/full`` were written but not run to completion: a bounded check of
+the memory port passed depth 19 in 2 minutes of solver time with each step
+taking longer than the one before, and a cover run of the bridge needed about
+a minute per step by step 8. ``abc pdr`` on the memory port had proved only 3 of its
+assertions after 5 minutes and was stopped, and k-induction needs invariants
+that tie the harness counts to the port's slots, which we have not written.
+The bridge's entry counts (32 reads, 32 writes, 4 reserved per port), queue
+depths and burst slots are package constants, not parameters, so its proof
+runs at full size. That is why its depth is small.
+
+The same properties run in the simulator as bound checkers
+(``lse_io_bridge_sva`` and ``lse_mem_port_sva``, bound by
+``formal/sva/unit_sva.f``) in the small build's top-level testbench, on the
+tests ``io_order`` and ``io_random``. They keep their reference state from
+the unit's own ports, and the bridge checker reads the port, AWID and burst
+number of each entry from the request table, since no flit carries them. In
+simulation the write order at the memory port is checked by QoS, which finds
+a reordering only when the two writes differ in QoS, and a read is checked
+against every write of its line that has arrived, which the home's rule makes
+the same as the writes before it (the checker asserts that rule as an
+assumption). Two bursts of one port and AWID are checked never to have write
+requests in flight together. A run fails unless a bridge checker saw a
+request to a line used before or a write of a later burst of one AWID, and a
+memory port checker saw a write or a read behind a write of its line. Both
+runs pass with no assertion failure, seed 1, and the counts below are for
+the two bridges and the two memory ports of the small build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - bridge requests checked
+     - to a line used before
+     - later bursts of one AWID
+     - memory writes, reads
+     - behind a write (writes, reads)
+   * - ``io_order``
+     - 24 and 24
+     - 0 and 0
+     - 21 and 21
+     - 24 and 48 at each port
+     - 0 and 12 at each port
+   * - ``io_random``
+     - 754 and 734
+     - 624 and 623
+     - 130 and 119
+     - 216 and 217, 224 and 212
+     - 2 and 131, 2 and 136
+
+
 Not covered
 ~~~~~~~~~~~
 
@@ -746,8 +908,9 @@ Not covered
 - Progress assumes receivers that free and grant at once. With slower
   receivers a flit can wait as long as its receiver holds its credits, which
   is the expected behaviour.
-- The mesh, the configuration ring and any unit above the crosspoint are not
-  proved here.
+- The mesh, the configuration ring and the units above the crosspoint are not
+  proved here, apart from the bounded order proofs of the I/O bridge and the
+  memory port.
 - The slice properties are not proved. We ran bounded model checking of one
   slice at its smallest sizes (4 tracker entries, 4 cache and 4 filter sets, two
   clusters and two lines, with abstract requesters and memory, and the cache

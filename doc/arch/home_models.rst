@@ -50,8 +50,10 @@ Scenarios
 
 The full model, with both lines open to all three requesters, did not finish:
 it passed 24 million states in five minutes with the queue still growing, and
-two requesters on two lines passed 9 million. One file therefore runs as two
-scenarios, chosen by the constant ``SCENARIO``.
+two requesters on two lines passed 9 million. One file therefore runs as
+scenarios, chosen by the constant ``SCENARIO``. The three below cover the
+request flows, and the later flows (see the formal proofs notes) add eight
+more.
 
 .. list-table::
    :header-rows: 1
@@ -67,15 +69,29 @@ scenarios, chosen by the constant ``SCENARIO``.
        against snoops, direct cache transfer, retry with two entries.
      - Isolation, domain exit, silent drops, stores and writebacks on line 1.
    * - isolate
-     - One line with all three requesters and every request, silent drops,
-       orderly domain exit and re-entry, isolation of one requester at any
-       point (proxy snoop answers with the isolated flag, proxy CompAck,
-       poisoned write data, return of unused and later PCrdGrants, the
-       filter purge, isolation between the two beats of a forward).
+     - One line with all three requesters, ReadShared, ReadUnique,
+       WriteBackFull, Evict, stores and silent drops, and isolation of one
+       requester at any point (proxy snoop answers with the isolated flag,
+       proxy CompAck, poisoned write data, return of unused and later
+       PCrdGrants, the filter purge, isolation between the two beats of a
+       forward).
      - Filter eviction, so isolation is never combined with a
-       back-invalidation.
+       back-invalidation. CleanUnique, WriteEvictFull and domain exit, which
+       the exit scenario and collide hold, so none of them meets an
+       isolation.
+   * - exit
+     - One line with all three requesters and every request of the isolate
+       scenario, CleanUnique and WriteEvictFull included, silent drops and
+       orderly domain exit and re-entry.
+     - Isolation and filter eviction.
 
-Both scenarios leave out the following:
+The isolate scenario held CleanUnique, WriteEvictFull and domain exit until
+it took 419 s on two threads, past the five-minute limit. Without domain exit
+and WriteEvictFull it still took 280 s on two threads of a loaded machine
+(803,289 states), so CleanUnique went too, and domain exit moved to its own
+scenario.
+
+These scenarios leave out the following:
 
 * eviction of the system cache to memory (the pipeline model covers the
   victim buffer);
@@ -93,10 +109,11 @@ completions, forwarded data and write data travel as messages.
 Results
 ~~~~~~~
 
-Runs on an 8-core machine shared with other jobs, with the shipped constants.
-The collide and isolate runs were repeated on two threads
-(``MODEL_THREADS=2``) after the scenarios of the later flows were added,
-which took 94 s and 419 s:
+Runs on an 8-core machine shared with many other jobs, with the shipped
+constants, on two threads (``MODEL_THREADS=2``) and within the limit of 300 s
+of ``model/run.sh``. Collide and the pipeline model were not run again after
+the isolate scenario was split, since neither holds a flow that changed; the
+times below for them are those of earlier runs.
 
 .. list-table::
    :header-rows: 1
@@ -109,20 +126,26 @@ which took 94 s and 419 s:
    * - message model, collide
      - 458,060
      - 1,414,823
-     - 47 to 78 s
+     - 94 s
      - no error
    * - message model, isolate
-     - 1,337,659
-     - 5,088,091
-     - 158 to 194 s
+     - 417,437
+     - 1,525,002
+     - 94 s
+     - no error
+   * - message model, exit
+     - 341,520
+     - 1,084,577
+     - 86 s
      - no error
    * - pipeline model
      - 433,094
      - 1,102,488
-     - 20 s
+     - 15 s
      - no error
 
-Most of the isolate run's time goes to the liveness check after the search.
+Much of each run's time goes to the liveness check after the search, which
+takes longer per state than the search.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -233,6 +256,152 @@ miss in a set with one, or software's release of LOST ways. The pipeline
 model's busy-victim rule covers filter victims. For system cache victims the
 slice replaces it by a victim buffer check at every pass that would read,
 write or install the line, which the pipeline model does not hold.
+
+Lost vector words with atomics, stash and isolation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three more scenarios put the rebuild of a lost vector word (the rebuild
+scenario, see the formal proofs notes) together with atomics, stash requests
+and isolation. In each, the vector word of the line's way is lost once, at
+any point, and the maintenance entry rebuilds it as in the rebuild scenario.
+All three pass on two threads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - states
+     - rules fired
+     - time
+     - result
+   * - ``home_msg_rebuild_atomic``
+     - 224,462
+     - 903,810
+     - 60 s
+     - no error
+   * - ``home_msg_rebuild_stash``
+     - 88,195
+     - 349,226
+     - 21 s
+     - no error
+   * - ``home_msg_rebuild_isolate``
+     - 226,726
+     - 949,673
+     - 53 s
+     - no error
+
+.. list-table::
+   :header-rows: 1
+
+   * - scenario
+     - holds
+     - leaves out
+   * - rebuild_atomic
+     - Three clusters on one line. ReadShared, Evict, stores and
+       AtomicStore from a cluster in any state, two writes per line.
+     - AtomicLoad, AtomicCompare, ReadUnique, CleanUnique and WriteBackFull.
+       With AtomicLoad and WriteBackFull the run passed 820,000 states
+       before it was stopped.
+   * - rebuild_stash
+     - Three clusters on one line. WriteUniquePtlStash with any other
+       cluster as target, ReadShared (the target's pull), stores and Evict.
+     - StashOnceUnique, a stash naming its own requester,
+       WriteUniqueFullStash, ReadUnique and CleanUnique. With StashOnceUnique
+       and the requester as target the run passed 980,000 states before it
+       was stopped.
+   * - rebuild_isolate
+     - Three clusters on one line. ReadShared, Evict and stores, and any
+       one cluster isolated at any point, before or after the word is lost,
+       with the purge ending only once no way can name it.
+     - CleanUnique, ReadUnique, WriteBackFull and the two-pass purge. With
+       WriteBackFull the search ended at 690,000 states with no error, but
+       the liveness check was too slow to finish.
+
+The models follow the rules under Lost vector words in the home protocol
+rules for requesters:
+
+- An atomic that reaches the pending way of its line snoops every cluster
+  with SnpUnique, its requester included, and a write-unique snoops every
+  cluster but its requester (its stash target with the stash snoop). The
+  pending way is freed at the decision, since every cluster that may hold
+  the line is snooped. A StashOnceUnique leaves the way pending, a rule the
+  models do not exercise.
+- A broadcast for a lost word, by the maintenance entry or by a request that
+  reached the pending way first, that gets no dirty data while an isolated
+  cluster's purge has not ended poisons the line. An isolated answer to a
+  snoop that finds the line's way pending also poisons it, because the owner
+  the way showed is gone.
+- A purge does not end while a request's own rebuild broadcast is running,
+  as it does not while the maintenance entry's is.
+
+Each of these rules has a constant. Set to false, each gives the
+counterexample below, and set back to true the runs under Results pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant set to false
+     - scenario
+     - counterexample
+   * - ``FIX_REBUILD_WRITES_SNOOP``
+     - rebuild_atomic
+     - B holds X in UC after its ReadShared. X's vector word is lost, and
+       C's AtomicStore X reaches the pending way and snoops no one. The way
+       is freed while B still holds X (filter presence covers every holder
+       fails, 151 states).
+   * - ``FIX_REBUILD_WRITES_SNOOP``
+     - rebuild_stash
+     - B holds X in UC. X's vector word is lost, and C's
+       WriteUniquePtlStash X with target A reaches the pending way, which
+       sends only A's stash snoop. The way is freed while B still holds X
+       (filter presence covers every holder fails, 137 states).
+   * - ``FIX_REBUILD_ISOLATED_POISON``
+     - rebuild_isolate
+     - B holds X in UD after a store. C's ReadShared X sends SnpSharedFwd to
+       B, B is isolated and its port answers SnpResp_I with the isolated
+       flag after X's vector word is lost. The home no longer knows B as the
+       owner and sends its own stale copy unpoisoned (stale data, 2,085
+       states).
+   * - ``FIX_PURGE_WAITS_FOR_REBUILD``
+     - rebuild_isolate
+     - B holds X in UD after a store and is isolated. X's vector word is
+       lost, and C's ReadShared reaches the pending way first and snoops
+       every other cluster. The purge of B ends while that broadcast runs,
+       so no answer is dirty and nothing is unpurged, and C gets the stale
+       home copy unpoisoned (stale data, 10,238 states).
+
+The last two were found as counterexamples while the scenario was written,
+and the rules above were added to the specification for them.
+
+Test cases from these scenarios, expected for the design that follows the
+rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - expected outcome
+   * - atomic on a pending way
+     - A holds X in UD after a store. X's vector word is lost, and B sends
+       AtomicStore X before the maintenance entry takes X.
+     - A and C get SnpUnique, B is snooped too. A returns its data, which
+       is the base of the atomic, and no cluster holds X afterwards.
+   * - write-unique stash on a pending way
+     - A holds X in UD. X's vector word is lost, and B sends
+       WriteUniquePtlStash X with target C.
+     - A gets SnpCleanInvalid and returns its data, C gets SnpUniqueStash,
+       and B's bytes are merged into A's data.
+   * - isolated owner under a lost word
+     - B holds X in UD after a store. C sends ReadShared X, B is isolated
+       before it answers, and X's vector word is lost before the answer
+       arrives.
+     - C gets X poisoned, and X stays poisoned in the system cache.
+   * - request rebuild with an isolated owner
+     - B holds X in UD and is isolated. X's vector word is lost, and C's
+       ReadShared X reaches the pending way before the maintenance entry.
+     - C gets X poisoned, and B's purge does not end before C's broadcast
+       has completed.
 
 Pipeline model
 --------------
@@ -392,8 +561,16 @@ The expected outcome holds for the fixed design.
 What was run
 ------------
 
-``model/run.sh`` was run with the shipped constants and passed all three
-runs, taking about six minutes in total on a loaded machine. Each fix-off
-counterexample above was produced on a copy of the model with one constant
-changed. The full message model (both lines open to all requesters, with
-isolation) was not run to completion.
+``model/run.sh`` runs twelve checks. After the isolate scenario was split and
+the three rebuild scenarios were added, isolate, exit and the three rebuild
+scenarios were each built and run on two threads with the shipped constants,
+with the results above. Of the scenarios whose flows the change touched,
+rebuild and atomic were run again and pass (see the formal proofs notes).
+Stash-isolate searched all 960,006 states with no error but its liveness
+check had not finished when the 300 s limit stopped it, on a machine running
+many other jobs (it took 183 s in an earlier run), so that run fails the
+limit. Stash and exclusive were not run again, and neither were collide and
+the pipeline model. The whole of ``make model`` was not run in one go. Each fix-off counterexample above was
+produced on a copy of the model with one constant changed. The full message
+model (both lines open to all requesters, with isolation) was not run to
+completion.

@@ -134,7 +134,16 @@ reach such a way before the rebuild are served as follows.
 * A StashOnceUnique sends only its stash snoop and leaves the way pending.
 
 While an isolated cluster's purge has not ended, it may own a line that no
-filter way names. A broadcast for a lost vector word, by the maintenance entry
-or by a request that reached the pending way first, that gets no dirty data in
-that time delivers the line poisoned and leaves it poisoned in the system
-cache until it is fully written, as for an isolated owner.
+filter way names. The line is then delivered poisoned and left poisoned in the
+system cache until it is fully written, as for an isolated owner, in these
+cases:
+
+* a broadcast for a lost vector word, by the maintenance entry or by a
+  request that reached the pending way first, gets no dirty data,
+* an isolated cluster answers a snoop for a line whose way has become rebuild
+  pending since the snoop was sent, because the owner the way showed is no
+  longer known.
+
+A purge does not end while a request that reached a pending way first is
+still waiting for the answers to its broadcast, as it does not while the
+maintenance entry's rebuild is waiting or running.
