@@ -870,7 +870,11 @@ requests in flight together. A run fails unless a bridge checker saw a
 request to a line used before or a write of a later burst of one AWID, and a
 memory port checker saw a write or a read behind a write of its line. Both
 runs pass with no assertion failure, seed 1, and the counts below are for
-the two bridges and the two memory ports of the small build.
+the two bridges and the two memory ports of the small build. A read that
+does not wait for the writes of its line, planted in a copy of the port, fails
+``mem_order`` at step 8 and the memory checker in ``io_random``, whose own
+checks still pass, and a bridge that ignores its held lines fails the bridge
+checker (``formal/FINDINGS.rst``).
 
 .. list-table::
    :header-rows: 1
