@@ -62,12 +62,14 @@ define hnv_vl_run
   [ $$status = 0 ] || echo "0 passed, 1 failed (exit status $$status)" | tee -a $(3)
 endef
 
+# STOP_ON_FAIL ends a suite at its first failing test, as a mutant run needs.
 define hnv_sim_suite
   @mkdir -p $(HNV_BUILD) $(HNV_LOGS)
   @rm -f $(HNV_LOGS)/hn_*.log
   @for test in $(1); do \
     echo "home slice $$test, simulator"; \
     $(call hnv_sim,dv/hn/slice.f,$$test,$(HNV_LOGS)/hn_$${test}_sim.log,); \
+    if [ -n "$(STOP_ON_FAIL)" ] && [ $$status != 0 ]; then break; fi; \
   done
 endef
 

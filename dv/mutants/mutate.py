@@ -253,7 +253,8 @@ def run_one(row, args):
         if built.returncode != 0:
             return "does not build"
         try:
-            result = subprocess.run(["make", "-s", row["test"]], cwd=work, stdout=log,
+            result = subprocess.run(["make", "-s", row["test"], "STOP_ON_FAIL=1"], cwd=work,
+                                    stdout=log,
                                     stderr=subprocess.STDOUT, timeout=args.timeout)
         except subprocess.TimeoutExpired:
             return "wall-clock time-out"
