@@ -202,10 +202,10 @@ Cancelled operands
 
 A WriteDataCancel beat for an entry that holds an operand entry is routed to
 the buffer like an operand beat and sets the cancel flag of that operand
-entry, which the next allocation of the entry clears. The ALU pass of a
-cancelled operand runs as AtomicStore SET with a zero operand, which leaves
-the line and its poison as they were. At L+8 the result reads the flag again:
-the CompData of AtomicLoad, AtomicSwap or AtomicCompare goes out with zero
+entry, which the next allocation of the entry clears. The ALU pass reads
+the flag at L+3, when both beats are in, and carries it beside the ALU to
+L+8. A cancelled operand runs as AtomicStore SET with a zero operand, which
+leaves the line and its poison as they were. At L+8 the CompData of AtomicLoad, AtomicSwap or AtomicCompare goes out with zero
 data, every poison bit set and NDERR, and a registered error event (source 2,
 uncorrected, the atomic's address, syndrome 5) reaches the record a cycle
 later and counts in ``PROTOCOL_ERRORS``. The entry then installs and retires

@@ -139,6 +139,7 @@ module lse_hn_atom
   // CompData, otherwise the decision replays the pass.
   logic       l4_valid_q;
   entry_t     l4_entry_q;
+  logic       l4_cancel_q;
   entry_req_t l4_req;
   logic       go;
   entry_t     tag;
@@ -151,11 +152,13 @@ module lse_hn_atom
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      l4_valid_q <= 1'b0;
-      l4_entry_q <= '0;
+      l4_valid_q  <= 1'b0;
+      l4_entry_q  <= '0;
+      l4_cancel_q <= 1'b0;
     end else begin
-      l4_valid_q <= l3_valid && l3_kind == PASS_ATOMIC;
-      l4_entry_q <= l3_entry;
+      l4_valid_q  <= l3_valid && l3_kind == PASS_ATOMIC;
+      l4_entry_q  <= l3_entry;
+      l4_cancel_q <= cancel_q[index_q[l3_entry]];
     end
   end
 
@@ -163,14 +166,15 @@ module lse_hn_atom
   assign go = l4_valid_q && (l4_req.opcode == REQ_ATOMIC_STORE || hit_room);
 
   // A cancelled operand runs as an AtomicStore SET of zero, which leaves the
-  // line as it was, and its old value is not returned.
+  // line as it was, and its old value is not returned. Both beats are in by
+  // the pass at L+3, so the flag is read there.
   logic       l4_cancel;
   req_op_e    alu_opcode;
   atomic_op_e alu_atomic;
   data_t      alu_operand;
   poison_t    alu_operand_poison;
 
-  assign l4_cancel          = cancel_q[index_q[l4_entry_q]];
+  assign l4_cancel          = l4_cancel_q;
   assign alu_opcode         = l4_cancel ? REQ_ATOMIC_STORE : l4_req.opcode;
   assign alu_atomic         = l4_cancel ? ATOMIC_SET : l4_req.atomic_op;
   assign alu_operand        = l4_cancel ? '0 : operand;
@@ -206,13 +210,22 @@ module lse_hn_atom
 
   // RESULT
   assign res_entry = tag;
-  assign res_req = entry_req[tag];
-  assign res_send = res_valid && res_req.opcode != REQ_ATOMIC_STORE;
+  assign res_req   = entry_req[tag];
+  assign res_send  = res_valid && res_req.opcode != REQ_ATOMIC_STORE;
   localparam logic [15:0] CancelCause = 16'd5;
 
-  logic res_cancel;
+  // the cancel flag travels beside the ALU, four cycles
+  localparam int unsigned AluLatency = 4;
 
-  assign res_cancel = cancel_q[index_q[tag]];
+  logic [AluLatency-1:0] cancel_pipe_q;
+  logic                  res_cancel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cancel_pipe_q <= '0;
+    else cancel_pipe_q <= {cancel_pipe_q[AluLatency-2:0], go && l4_cancel};
+  end
+
+  assign res_cancel = res_valid && cancel_pipe_q[AluLatency-1];
   assign res_err = res_cancel ? RESP_ERR_NDERR : RESP_ERR_OK;
 
   always_comb begin
