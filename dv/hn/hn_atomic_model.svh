@@ -22,6 +22,7 @@ class hn_ext_txn extends hn_txn;
   bit              data_seen;
   bit              done;
   bit              in_batch;  // a read ordered among the atomics of its line
+  bit              cancel;  // operand sent as WriteDataCancel, so the atomic is not performed
 endclass
 
 // bytes an atomic reads and writes, or zero when its size or alignment is refused
@@ -213,6 +214,7 @@ class hn_atomic_agent;
   hn_atomic_batch  batches        [line_addr_t];
   int unsigned     atomics_checked               = 0;
   int unsigned     refused_checked               = 0;
+  int unsigned     cancelled_checked             = 0;
 
   function new(hn_env env);
     this.env = env;
@@ -267,7 +269,8 @@ class hn_atomic_agent;
 
   function hn_ext_txn issue_atomic(int r, req_op_e op, atomic_op_e atomic_op, pa_t addr,
                                    int unsigned size, bit endian, data_t operand,
-                                   poison_t operand_poison = '0, qos_t qos = '0);
+                                   poison_t operand_poison = '0, qos_t qos = '0,
+                                   bit cancel = 0);
     hn_ext_txn txn = start(r, EXT_ATOMIC, op, addr, qos);
     int unsigned offset = addr[5:0];
     int unsigned n = atomic_bytes(op, size, offset);
@@ -283,6 +286,7 @@ class hn_atomic_agent;
     txn.bytes = n;
     txn.operand = operand;
     txn.operand_poison = operand_poison;
+    txn.cancel = cancel;
     txn.operand_be = '0;
     if (n != 0) begin
       int unsigned block = (op == REQ_ATOMIC_COMPARE) ? 2 * n : n;
@@ -455,10 +459,12 @@ class hn_atomic_agent;
       beat.tgt_id = rsp.src_id;
       beat.src_id = q.id;
       beat.txn_id = rsp.dbid;
-      beat.opcode = DAT_NON_COPY_BACK_WR_DATA;
+      beat.opcode = txn.cancel ? DAT_WRITE_DATA_CANCEL : DAT_NON_COPY_BACK_WR_DATA;
       beat.resp = RESP_I;
       beat.data_id = order[0];
-      if (txn.kind == EXT_ATOMIC) begin
+      if (txn.cancel) begin
+        // no data and no byte enables
+      end else if (txn.kind == EXT_ATOMIC) begin
         if (order == int'(txn.fields.addr[5])) begin
           beat.data = txn.operand;
           beat.byte_en = txn.operand_be;
@@ -615,7 +621,7 @@ class hn_atomic_agent;
       line_poison_t next_poison;
       line_data_t   value;
       line_poison_t value_poison;
-      if (order[i].in_batch) begin
+      if (order[i].in_batch || order[i].cancel) begin
         ret.push_back(data);
         ret_poison.push_back(poison);
         continue;
@@ -649,7 +655,7 @@ class hn_atomic_agent;
       line_poison_t next_poison;
       line_data_t   value_ret;
       line_poison_t value_ret_poison;
-      if (order[i].in_batch) continue;
+      if (order[i].in_batch || order[i].cancel) continue;
       atomic_result(order[i].op, order[i].fields.atomic_op, order[i].fields.size,
                     order[i].fields.endian, order[i].fields.addr[5:0], value, value_poison,
                     order[i].operand, order[i].operand_poison, next, next_poison, value_ret,
@@ -668,6 +674,7 @@ class hn_atomic_agent;
     line_data_t ret[$];
     line_poison_t ret_poison[$];
     bit changed = 0;
+    bit cancelled = 0;
     bit read_last = 0;
     batch.pending--;
     if (batch.pending != 0) return;
@@ -703,6 +710,22 @@ class hn_atomic_agent;
         read_last = 1;
         continue;
       end
+      if (t.cancel) begin
+        // Not performed. The CompDBIDResp of AtomicStore leaves before the
+        // operand, so only a CompData can carry the error.
+        if (t.op != REQ_ATOMIC_STORE)
+          hn_report::check(
+              t.resp_err == RESP_ERR_NDERR && t.data == '0 && t.poison == '1, $sformatf(
+              "%s: cancelled, CompData error %s poison %02h, expected NDERR, zero data and full poison",
+              what,
+              t.resp_err.name(),
+              t.poison
+              ));
+        cancelled = 1;
+        cancelled_checked++;
+        env.count("atomic cancelled");
+        continue;
+      end
       read_last = read_last && t.bytes == 0;
       if (t.bytes != 0) changed = 1;
       if (t.op == REQ_ATOMIC_STORE) begin
@@ -729,8 +752,8 @@ class hn_atomic_agent;
       else atomics_checked++;
       env.count(t.bytes == 0 ? "atomic refused" : {"atomic ", t.op.name()});
     end
-    if (!changed) return;
-    env.ref_model.set_value(txn.line, data, poison);
+    if (!changed && !cancelled) return;
+    if (changed) env.ref_model.set_value(txn.line, data, poison);
     if (read_last) return;
     foreach (env.requesters[r])
     hn_report::check(

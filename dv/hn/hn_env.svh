@@ -610,6 +610,7 @@ class hn_env;
         run_more_tests(name, known);
         if (!known) run_atomic_tests(name, known);
         if (!known) run_ras_tests(name, known);
+        if (!known) run_cam_tests(name, known);
         if (!known) hn_report::fail({"unknown test ", name});
       end
     endcase
@@ -899,6 +900,8 @@ class hn_env;
     final_sweep(pool);
     hn_report::check(mem.error_beats > 0, "no memory read error was returned");
     hn_report::check(ref_model.poisoned_reads > 0, "no poisoned line reached a requester");
+    hn_report::check(counted("CompData beat with DERR") > 0,
+                     "no CompData made from a failed memory read carried DERR");
   endtask
 
   // ReadShared and Evict on lines the cache holds, no snoops
@@ -982,4 +985,5 @@ class hn_env;
   `include "hn_tests.svh"
   `include "hn_atomic_tests.svh"
   `include "hn_ras_tests.svh"
+  `include "hn_cam_tests.svh"
 endclass

@@ -10,6 +10,10 @@ task run_ras_tests(string name, output bit known);
     "purge_busy_set": test_purge_busy_set();
     "vector_rebuild": test_vector_rebuild();
     "broadcast_clean_unique": test_broadcast_clean_unique();
+    "broadcast_atomic": test_broadcast_atomic();
+    "error_syndromes": test_error_syndromes();
+    "filter_injector_words": test_filter_injector_words();
+    "error_sources": test_error_sources();
     default: known = 0;
   endcase
 endtask
@@ -391,4 +395,448 @@ task test_broadcast_clean_unique();
   broadcast_case(1, 1, 1, "LOST way, requester SD");
   broadcast_case(1, 1, 2, "LOST way, requester SC, owner SD");
   broadcast_case(1, 0, 1, "LOST way, requester SC, clean line");
+endtask
+
+// ATOMICS ON A LOST OR PENDING WAY
+// An atomic finds its line's filter way waiting for a rebuild, or misses a set
+// whose way of the line became LOST, while a cluster may hold the line dirty.
+// It must send SnpCleanInvalid to every cluster, its requester too, and run
+// the ALU once every answer is in, so the old value comes from the dirty copy.
+// The atomic model checks the old and new values, and no cluster may hold the
+// line afterwards. A pending way that found no dirty copy is rebuilt by the
+// maintenance entry after the atomic, and one that did is freed. The holders are SC
+// at clusters 1 and 2 (holding 0), SD at 1 with SC at 2 and 3 (holding 1), or
+// UD at 1 alone (holding 2), whose value the system cache has never seen.
+task broadcast_atomic_case(bit lost, int holding, int r, req_op_e op, atomic_op_e atomic_op,
+                           string what);
+  line_addr_t w = bank0_line();
+  line_data_t newest;
+  line_poison_t newest_poison;
+  int unsigned size = (op == REQ_ATOMIC_COMPARE) ? 4 : 3;
+  int unsigned offset;
+  longint unsigned start;
+  longint unsigned done_cycle;
+  hn_ext_txn txn;
+
+  case (holding)
+    0: sc_sc(w);
+    1: sd_sc_sc(w);
+    default: begin
+      // every granule new, so no old value can be taken from the system cache
+      make_dirty(1, w);
+      requesters[1].store_value(w, hn_rng::data(), '0);
+    end
+  endcase
+  hn_report::check(ref_model.only_value(w, newest, newest_poison), {
+                   what, ": setup leaves more than one value"});
+  if (holding != 0)
+    hn_report::check(newest == requesters[1].data[w], {what, ": setup value not at cluster 1"});
+
+  if (lost) begin
+    flip_stored(1, filter_row(w), TagBit);
+    flip_stored(1, filter_row(w), TagBit + 1);
+    issue_wait(0, REQ_READ_SHARED, w ^ line_addr_t'(1 << 11));
+  end else begin
+    flip_stored(3, filter_row(w), VecBase + 1);
+    flip_stored(3, filter_row(w), VecBase + 2);
+  end
+  start_log();
+  start = hn_report::cycle;
+  offset = aligned_offset(op, size);
+  txn = atomics.issue_atomic(r, op, atomic_op, addr_of(w) + offset, size, hn_rng::chance(50),
+                             make_operand(op, size, offset, 1, w));
+  wait_line(r, w);
+  run(200);
+  done_cycle = (op == REQ_ATOMIC_STORE) ?
+      first_event(1, 1, requesters[r].id, RSP_COMP_DBID_RESP, start) :
+      first_event(1, 3, requesters[r].id, DAT_COMP_DATA, start);
+  hn_report::check(txn.done, {what, ": atomic not complete"});
+
+  // every cluster snooped before the completion, the requester included
+  for (int q = 0; q < clusters; q++) begin
+    int opcode;
+    longint unsigned snooped = snoop_to(q, w, start, opcode);
+    longint unsigned answered = snoop_answer_in(q, start);
+    longint unsigned rebuilt = first_event(
+        1, 2, requesters[q].id, int'(SNP_CLEAN_INVALID), start, tracker_entries - 1);
+    hn_report::check(
+        snooped != 0 && opcode == SNP_CLEAN_INVALID, $sformatf(
+        "%s: %s got snoop opcode 0x%0h, expected SnpCleanInvalid of the broadcast",
+        what,
+        requesters[q].name,
+        opcode
+        ));
+    hn_report::check(
+        answered != 0 && done_cycle > answered, $sformatf(
+        "%s: completion at %0d before the answer of %s at %0d",
+        what,
+        done_cycle,
+        requesters[q].name,
+        answered
+        ));
+    if (holding != 0 || lost)
+      hn_report::check(rebuilt == 0, $sformatf(
+                       "%s: maintenance entry snooped %s", what, requesters[q].name));
+    else
+      hn_report::check(rebuilt == 0 || rebuilt > done_cycle, $sformatf(
+                       "%s: maintenance entry snooped %s before the atomic completed", what,
+                       requesters[q].name));
+    hn_report::check(
+        requesters[q].state_of(w) == ST_I, $sformatf(
+        "%s: %s keeps %s after the atomic", what, requesters[q].name,
+        state_name(requesters[q].state_of(w))));
+  end
+  expect_record(2, 4, what);
+  read_back('{w});
+endtask
+
+task test_broadcast_atomic();
+  hn_report::check(clusters == 4, "broadcast_atomic runs in the small build only");
+  clear_record();
+
+  broadcast_atomic_case(0, 2, 2, REQ_ATOMIC_LOAD, ATOMIC_ADD, "pending way, owner UD");
+  broadcast_atomic_case(0, 2, 1, REQ_ATOMIC_SWAP, ATOMIC_ADD, "pending way, requester UD");
+  broadcast_atomic_case(1, 2, clusters, REQ_ATOMIC_LOAD, ATOMIC_SMAX,
+                        "LOST way, I/O requester, owner UD");
+  broadcast_atomic_case(1, 2, 1, REQ_ATOMIC_COMPARE, ATOMIC_ADD, "LOST way, requester UD");
+  broadcast_atomic_case(0, 1, 1, REQ_ATOMIC_LOAD, ATOMIC_ADD, "pending way, requester SD");
+  broadcast_atomic_case(0, 1, 2, REQ_ATOMIC_SWAP, ATOMIC_ADD,
+                        "pending way, requester SC, owner SD");
+  broadcast_atomic_case(0, 1, clusters, REQ_ATOMIC_STORE, ATOMIC_EOR,
+                        "pending way, I/O requester, owner SD");
+  broadcast_atomic_case(0, 0, 1, REQ_ATOMIC_COMPARE, ATOMIC_ADD,
+                        "pending way, requester SC, clean line");
+  broadcast_atomic_case(1, 1, 1, REQ_ATOMIC_STORE, ATOMIC_SET, "LOST way, requester SD");
+  broadcast_atomic_case(1, 1, 2, REQ_ATOMIC_LOAD, ATOMIC_UMAX,
+                        "LOST way, requester SC, owner SD");
+  broadcast_atomic_case(1, 1, clusters, REQ_ATOMIC_COMPARE, ATOMIC_ADD,
+                        "LOST way, I/O requester, owner SD");
+  broadcast_atomic_case(1, 0, 0, REQ_ATOMIC_SWAP, ATOMIC_ADD,
+                        "LOST way, cluster without a copy, clean line");
+endtask
+
+// ERROR RECORD SOURCES, ADDRESSES AND SYNDROMES
+// Each array takes two single-bit errors in way 0 (or granule 0) and then
+// both bits at once. Besides class and source, the record must give the
+// address and syndrome fields of the source table. The code is linear, so
+// the double's syndrome is the XOR of the two singles' syndromes.
+task record_fields(int cls, int source, bit double_bit, bit vector_word, bit addr_valid,
+                   line_addr_t line, string what, output logic [7:0] syndrome_bits);
+  logic [31:0] status;
+  logic [31:0] addr_lo;
+  logic [31:0] addr_hi;
+  logic [31:0] syndrome;
+  pa_t recorded;
+  cfg_read(12'h080, status);
+  cfg_read(12'h084, addr_lo);
+  cfg_read(12'h088, addr_hi);
+  cfg_read(12'h08c, syndrome);
+  recorded = {addr_hi[15:0], addr_lo};
+  syndrome_bits = syndrome[7:0];
+  hn_report::check(
+      status[0] && status[5:4] == 2'(cls) && syndrome[23:16] == 8'(source), $sformatf(
+      "%s: ERR_STATUS %08h ERR_SYNDROME %08h, expected class %0d from source %0d",
+      what,
+      status,
+      syndrome,
+      cls,
+      source
+      ));
+  hn_report::check(status[2] == addr_valid, $sformatf(
+                   "%s: ADDR_VALID %0b, expected %0b", what, status[2], addr_valid));
+  // without ADDR_VALID only the filter source gives the address a meaning
+  if (addr_valid || source == 4)
+    hn_report::check(line_of(recorded) == line, $sformatf(
+                     "%s: address 0x%0h, expected line 0x%0h", what, recorded, addr_of(line)));
+  hn_report::check(syndrome[13] == double_bit && syndrome[12] == vector_word &&
+                       syndrome[11:8] == 4'd0 && syndrome[7:0] != 8'd0,
+                   $sformatf(
+                   "%s: ERR_SYNDROME %08h, expected double %0b, vector word %0b, way or granule 0 and a syndrome",
+                   what,
+                   syndrome,
+                   double_bit,
+                   vector_word
+                   ));
+  cfg_write(12'h080, 32'h1);
+  run(4);
+endtask
+
+task check_linear(logic [7:0] first, logic [7:0] second, logic [7:0] both, string what);
+  hn_report::check(both == (first ^ second), $sformatf(
+                   "%s: double-bit syndrome %02h, the single-bit syndromes %02h and %02h give %02h",
+                   what,
+                   both,
+                   first,
+                   second,
+                   first ^ second
+                   ));
+endtask
+
+task test_error_syndromes();
+  line_addr_t lines[12];
+  logic [7:0] found[12];
+  logic [31:0] value;
+  longint unsigned start;
+  hn_report::check(clusters == 4, "error_syndromes runs in the small build only");
+  foreach (lines[i]) lines[i] = bank0_line();
+  cfg_write(12'h090, 32'h0);
+  clear_record();
+  ref_model.poison_may_grow = 1;
+
+  // cache tag word
+  for (int i = 0; i < 3; i++) begin
+    warm_line(1, lines[i]);
+    if (i != 1) flip_stored(0, tag_row(lines[i]), TagBit);
+    if (i != 0) flip_stored(0, tag_row(lines[i]), TagBit + 1);
+    issue_wait(2, REQ_READ_SHARED, lines[i]);
+    if (i < 2)
+      record_fields(0, 3, 0, 0, 1, lines[i], $sformatf("cache tag single %0d", i), found[i]);
+    else record_fields(2, 3, 1, 0, 0, '0, "cache tag double, clean line", found[i]);
+    issue_wait(2, REQ_EVICT, lines[i]);
+  end
+  check_linear(found[0], found[1], found[2], "cache tag");
+
+  // cache data granule, read by a hit
+  for (int i = 3; i < 6; i++) begin
+    warm_line(1, lines[i]);
+    if (i != 4) flip_stored(2, data_word(lines[i]), DataBit);
+    if (i != 3) flip_stored(2, data_word(lines[i]), DataBit + 9);
+    issue_wait(2, REQ_READ_SHARED, lines[i]);
+    if (i < 5)
+      record_fields(0, 5, 0, 0, 1, lines[i], $sformatf("cache data single %0d", i - 3), found[i]);
+    else record_fields(1, 5, 1, 0, 1, lines[i], "cache data double", found[i]);
+    issue_wait(2, REQ_EVICT, lines[i]);
+  end
+  check_linear(found[3], found[4], found[5], "cache data");
+
+  // filter tag word, looked up by another line of the set
+  for (int i = 6; i < 9; i++) begin
+    line_addr_t other = lines[i] ^ line_addr_t'(1 << 11);
+    issue_wait(1, REQ_READ_SHARED, lines[i]);
+    if (i != 7) flip_stored(1, filter_row(lines[i]), TagBit);
+    if (i != 6) flip_stored(1, filter_row(lines[i]), TagBit + 1);
+    issue_wait(3, REQ_READ_SHARED, other);
+    if (i < 8)
+      record_fields(0, 4, 0, 0, 0, other, $sformatf("filter tag single %0d", i - 6), found[i]);
+    else record_fields(2, 4, 1, 0, 0, other, "filter tag double", found[i]);
+    issue_wait(3, REQ_EVICT, other);
+  end
+  check_linear(found[6], found[7], found[8], "filter tag");
+
+  // filter vector word
+  for (int i = 9; i < 12; i++) begin
+    line_addr_t other = lines[i] ^ line_addr_t'(1 << 11);
+    issue_wait(1, REQ_READ_SHARED, lines[i]);
+    if (i != 10) flip_stored(3, filter_row(lines[i]), VecBase + 1);
+    if (i != 9) flip_stored(3, filter_row(lines[i]), VecBase + 2);
+    issue_wait(3, REQ_READ_SHARED, other);
+    if (i < 11)
+      record_fields(0, 4, 0, 1, 0, other, $sformatf("filter vector single %0d", i - 9), found[i]);
+    else record_fields(2, 4, 1, 1, 0, other, "filter vector double", found[i]);
+    issue_wait(3, REQ_EVICT, other);
+  end
+  check_linear(found[9], found[10], found[11], "filter vector");
+  run(2000);
+  expect_ce(8, "eight single-bit errors");
+
+  cfg_write(12'h274, 32'h1);
+  start = hn_report::cycle;
+  do begin
+    run(64);
+    cfg_read(12'h274, value);
+  end while (value[0] && hn_report::cycle - start < 20000);
+  hn_report::check(!value[0], "LOST_RELEASE still busy");
+endtask
+
+// WORDS HIT BY THE FILTER INJECTOR
+// With a single-bit error on every filter read, each request's record tells
+// which of the 32 words of the row took it: a tag or a vector word (syndrome
+// bit 12) and its way (bits 11 to 8). Over 48 requests both kinds and most
+// ways must be seen, every error corrected and counted, and INJ_LAST must name
+// the recorded word. Then WORD_SEL aims the injector at each kind alone.
+task test_filter_injector_words();
+  int unsigned words[2][16];
+  int unsigned kinds = 0;
+  int unsigned ways = 0;
+  int unsigned single_injections = 0;
+  logic [31:0] status;
+  logic [31:0] syndrome;
+  logic [31:0] injected;
+  line_addr_t lines[$];
+  cfg_write(12'h090, 32'h0);
+  clear_record();
+  cfg_write(12'h184, 32'h2468_ace1);
+  cfg_write(12'h188, 32'h1357_9bdf);
+  cfg_write(12'h180, 32'h0000_0001);  // single-bit errors on every read
+  fresh_lines(48, lines);
+
+  foreach (lines[i]) begin
+    issue_wait(i % clusters, REQ_READ_SHARED, lines[i]);
+    cfg_read(12'h080, status);
+    cfg_read(12'h08c, syndrome);
+    hn_report::check(status[0] && status[5:4] == 2'd0 && syndrome[23:16] == 8'd4 &&
+                         !syndrome[13], $sformatf(
+                     "request %0d: ERR_STATUS %08h ERR_SYNDROME %08h, expected a corrected filter error",
+                     i,
+                     status,
+                     syndrome
+                     ));
+    words[syndrome[12]][syndrome[11:8]]++;
+    clear_record();
+  end
+  cfg_write(12'h180, 32'h0);
+  run(20);
+
+  for (int kind = 0; kind < 2; kind++) begin
+    int unsigned seen = 0;
+    for (int way = 0; way < 16; way++) if (words[kind][way] != 0) seen++;
+    if (seen != 0) kinds++;
+    ways += seen;
+  end
+  hn_report::note($sformatf("filter injector: %0d of 32 words hit over %0d requests", ways,
+                            lines.size()));
+  hn_report::check(kinds == 2, "the injector hit only tag words or only vector words");
+  hn_report::check(ways >= 16, $sformatf("the injector hit only %0d of the 32 words", ways));
+  cfg_read(12'h18c, injected);
+  hn_report::check(injected >= lines.size(), $sformatf(
+                   "INJ_SINGLE_COUNT %0d for %0d requests", injected, lines.size()));
+  cfg_expect(12'h090, injected, "ERR_CE_COUNT against INJ_SINGLE_COUNT", 32'h0000_ffff);
+
+  // One read in four takes an error. After a request that took exactly one,
+  // INJ_LAST names the word of the record.
+  begin
+    line_addr_t sparse[$];
+    fresh_lines(48, sparse);
+    cfg_write(12'h180, 32'h0000_0201);
+    foreach (sparse[i]) begin
+      logic [31:0] count_before;
+      logic [31:0] count_after;
+      logic [31:0] last;
+      clear_record();
+      cfg_read(12'h18c, count_before);
+      issue_wait(i % clusters, REQ_READ_SHARED, sparse[i]);
+      cfg_read(12'h18c, count_after);
+      cfg_read(12'h194, last);
+      cfg_read(12'h08c, syndrome);
+      if (count_after == count_before + 1) begin
+        hn_report::check(
+            last[31] && !last[8] && last[4:0] == {syndrome[12], syndrome[11:8]}, $sformatf(
+            "request %0d: INJ_LAST %08h, the record names word %0d", i, last,
+            {syndrome[12], syndrome[11:8]}));
+        single_injections++;
+      end
+    end
+    cfg_write(12'h180, 32'h0);
+    clear_record();
+    hn_report::check(single_injections > 0, "no request took exactly one injected error");
+    final_sweep(sparse);
+  end
+
+  // aimed at one kind of word
+  for (int kind = 1; kind <= 2; kind++) begin
+    line_addr_t more[$];
+    fresh_lines(12, more);
+    cfg_write(12'h198, 32'(kind));
+    cfg_expect(12'h198, 32'(kind), "INJ_WORD_SEL");
+    cfg_write(12'h180, 32'h0000_0001);
+    foreach (more[i]) begin
+      issue_wait(i % clusters, REQ_READ_SHARED, more[i]);
+      cfg_read(12'h08c, syndrome);
+      hn_report::check(syndrome[23:16] == 8'd4 && syndrome[12] == (kind == 2), $sformatf(
+                       "WORD_SEL %0d: ERR_SYNDROME %08h", kind, syndrome));
+      clear_record();
+    end
+    cfg_write(12'h180, 32'h0);
+    final_sweep(more);
+  end
+  cfg_write(12'h198, 32'h0);
+  final_sweep(lines);
+endtask
+
+// PARITY AND PROTOCOL RECORDS
+// Header parity on each channel towards the slice, a data byte with bad parity
+// in write data, and RSP and DAT opcodes the slice does not take. A flit with
+// bad header parity is used as received, so its request completes as usual.
+task expect_source(int cls, int source, bit addr_valid, pa_t address, logic [15:0] syndrome_low,
+                   string what);
+  logic [31:0] status;
+  logic [31:0] addr_lo;
+  logic [31:0] addr_hi;
+  logic [31:0] syndrome;
+  cfg_read(12'h080, status);
+  cfg_read(12'h084, addr_lo);
+  cfg_read(12'h088, addr_hi);
+  cfg_read(12'h08c, syndrome);
+  hn_report::check(
+      status[0] && status[5:4] == 2'(cls) && status[2] == addr_valid &&
+          syndrome == {8'h00, 8'(source), syndrome_low} &&
+          (!addr_valid || {addr_hi[15:0], addr_lo} == address), $sformatf(
+      "%s: ERR_STATUS %08h ERR_ADDR %04h_%08h ERR_SYNDROME %08h, expected class %0d, source %0d, syndrome %04h%s",
+      what, status, addr_hi[15:0], addr_lo, syndrome, cls, source, syndrome_low,
+      addr_valid ? $sformatf(", address %0h", address) : ""));
+  cfg_write(12'h080, 32'h1);
+  run(4);
+endtask
+
+task test_error_sources();
+  line_addr_t lines[$];
+  logic [31:0] value;
+  int unsigned granule = 2;
+  fresh_lines(6, lines);
+  clear_record();
+  cfg_write(12'h24c, 32'h0);
+
+  // header parity: REQ with the request's address, then RSP and DAT
+  xp.bad_header_next[0] = 1'b1;
+  issue_wait(0, REQ_READ_SHARED, lines[0]);
+  expect_source(3, 0, 1, addr_of(lines[0]), 16'd1, "REQ header parity");
+  xp.bad_header_next[1] = 1'b1;
+  issue_wait(1, REQ_READ_SHARED, lines[1]);
+  run(50);
+  expect_source(3, 0, 0, '0, 16'd2, "RSP header parity");
+  xp.bad_header_next[3] = 1'b1;
+  issue_wait(clusters, REQ_WRITE_UNIQUE_FULL, lines[2]);
+  run(50);
+  expect_source(3, 0, 0, '0, 16'd3, "DAT header parity");
+  issue_wait(2, REQ_READ_SHARED, lines[2]);
+
+  // data parity: the granule of the bad byte is poisoned, and the record
+  // names the beat's granules and data_id
+  ref_model.poison_may_grow = 1;
+  xp.bad_data_byte_next = 8 * granule + 5;
+  issue_wait(clusters, REQ_WRITE_UNIQUE_FULL, lines[3]);
+  run(50);
+  begin
+    logic [31:0] syndrome;
+    int unsigned beat;
+    cfg_read(12'h08c, syndrome);
+    beat = syndrome[8];
+    expect_source(1, 1, 0, '0, {7'b0, syndrome[8], 4'b0, 4'(1 << granule)},
+                  "data parity in write data");
+    issue_wait(3, REQ_READ_SHARED, lines[3]);
+    hn_report::check(requesters[3].poison[lines[3]][4*beat+granule], $sformatf(
+                     "granule %0d of beat %0d not poisoned after a data parity error, poison %02h",
+                     granule, beat, requesters[3].poison[lines[3]]));
+  end
+
+  // RSP and DAT opcodes the slice does not take
+  begin
+    rsp_flit_t bad_rsp = '0;
+    dat_flit_t bad_dat = '0;
+    bad_rsp.tgt_id = home_id;
+    bad_rsp.src_id = requesters[0].id;
+    bad_rsp.opcode = rsp_op_e'(4'hf);
+    send_rsp(seal_rsp(bad_rsp));
+    run(20);
+    expect_source(3, 2, 0, '0, 16'd1, "RSP opcode not taken");
+    bad_dat.tgt_id = home_id;
+    bad_dat.src_id = requesters[0].id;
+    bad_dat.opcode = dat_op_e'(4'h9);
+    send_dat(seal_dat(bad_dat));
+    run(20);
+    expect_source(3, 2, 0, '0, 16'd2, "DAT opcode not taken");
+  end
+  cfg_read(12'h24c, value);
+  hn_report::check(value == 2, $sformatf("PROTOCOL_ERRORS %0d after two bad opcodes", value));
+  final_sweep(lines);
 endtask
