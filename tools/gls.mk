@@ -28,7 +28,8 @@ gls: gls-netlist
 	  timeout $(GLS_TIMEOUT) $(SIM) $(GLS_FLAGS) $(GLS_FILES) -f dv/env/env.f +incdir+dv/top \
 	  dv/top/tb_top.sv --top tb --seed $(GLS_SEED) +test=$(GLS_TEST) +seed=$(GLS_SEED) \
 	  > $(GLS_DIR)/$(GLS_TEST).log 2>&1 || status=$$?; \
-	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(GLS_DIR)/$(GLS_TEST).log | tail -1); \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(GLS_DIR)/$(GLS_TEST).log | tail -1 || true); \
+	[ $$status -ne 124 ] || echo "stopped after $(GLS_TIMEOUT) s"; \
 	echo "exit $$status: $${summary:-no summary}"; \
 	[ $$status -eq 0 ] && [[ "$$summary" == *" 0 failed" ]]
 
@@ -41,6 +42,7 @@ gls-xstart: gls-netlist
 	  timeout $(GLS_TIMEOUT) $(SIM) $(GLS_FLAGS) $(GLS_FILES) \
 	  dv/gls/lse_gls_xcheck.sv dv/gls/lse_gls_bind.sv dv/gls/tb_gls_xstart.sv \
 	  --top tb_gls_xstart --seed $(GLS_SEED) > $(GLS_DIR)/xstart.log 2>&1 || status=$$?; \
-	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(GLS_DIR)/xstart.log | tail -1); \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(GLS_DIR)/xstart.log | tail -1 || true); \
+	[ $$status -ne 124 ] || echo "stopped after $(GLS_TIMEOUT) s"; \
 	echo "exit $$status: $${summary:-no summary}"; \
 	[ $$status -eq 0 ] && [[ "$$summary" == *" 0 failed" ]]
