@@ -42,10 +42,19 @@ class lse_io_req_monitor;
     hash_size = hashed;
   endfunction
 
+  // Held from the reset of the agents until their release, because the flits
+  // of the reset edge itself may still be sampled after the tables are cleared.
+  bit active = 1;
+
   function void reset();
+    active = 0;
     map_known = 0;
     open_writes.delete();
     granted.delete();
+  endfunction
+
+  function void release_hold();
+    active = 1;
   endfunction
 
   function int unsigned checked();

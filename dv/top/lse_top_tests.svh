@@ -92,6 +92,7 @@ function automatic void release_models();
   for (int i = 0; i < MemPorts; i++) mem[i].active = 1;
   per.active = 1;
   for (int i = 0; i < IoPorts; i++) io[i].active = 1;
+  if (io_monitor != null) io_monitor.release_hold();
 endfunction
 
 task automatic bring_up(bit [15:0] which = '1, bit domain = 1);

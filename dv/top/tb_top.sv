@@ -290,7 +290,7 @@ module tb;
     assign rsp = dut.u_core.g_xp[Xp].g_port[Port].g_io_bridge.u_io_bridge.xp_ib_rsp;
     assign dat = dut.u_core.g_xp[Xp].g_port[Port].g_io_bridge.u_io_bridge.ib_xp_dat;
     always @(posedge clk) begin
-      if (rst_n === 1'b1 && io_monitor != null) begin
+      if (rst_n === 1'b1 && io_monitor != null && io_monitor.active) begin
         if (req.valid === 1'b1) io_monitor.observe_req(b, req.flit);
         if (rsp.valid === 1'b1) io_monitor.observe_rsp(b, rsp.flit);
         if (dat.valid === 1'b1) io_monitor.observe_dat(b, dat.flit);
