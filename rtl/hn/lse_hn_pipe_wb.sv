@@ -107,8 +107,27 @@ module lse_hn_pipe_wb
   way_t                     sc_hit_way_q;
   logic    [ScTagWidth+1:0] sc_wb_word_q;
 
-  assign wb_bank_next = sf_wb_q || sc_wb_q;
-  assign wb_bank = sf_wb_q ? sf_wb_set_q[1:0] : sc_wb_set_q[1:0];
+  // BANK OF THE WRITE-BACK
+  // Both arrays write the set of the pass at L+4, so the bank is that of its
+  // line. Own registers feed the pass arbiter, which masks every entry with
+  // them, so the filter and cache write registers keep their own loads.
+  logic                     sf_wb_any_d;
+  logic                     sc_wb_any_d;
+  logic                     wb_bank_next_q;
+  logic    [           1:0] wb_bank_q;
+
+  assign wb_bank_next = wb_bank_next_q;
+  assign wb_bank = wb_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_bank_next_q <= 1'b0;
+      wb_bank_q      <= '0;
+    end else begin
+      wb_bank_next_q <= sf_wb_any_d || sc_wb_any_d;
+      wb_bank_q      <= l4_line[1:0];
+    end
+  end
 
   // CACHE WRITE-BACK, L+5
   // A tag word with a double-bit error is invalidated, and a row with a
@@ -116,6 +135,7 @@ module lse_hn_pipe_wb
   logic sc_wb_dec_d;
 
   assign sc_wb_dec_d = walk_l4 ? (pg_sc_drop && sc_res_hit != '0) : sc_wb_d;
+  assign sc_wb_any_d = l4_valid && (sc_wb_dec_d || sc_res_single != '0 || sc_res_double != '0);
   assign sc_wb_way = sc_wb_hit_way_q ? sc_hit_way_q : sc_vic_way;
   assign sc_wb_way_en = (sc_wb_dec_q ? wayvec_t'(1) << sc_wb_way : '0) | sc_kill_q;
 
@@ -137,7 +157,7 @@ module lse_hn_pipe_wb
       sc_data_wr_q    <= 1'b0;
       sc_touch_q      <= 1'b0;
     end else begin
-      sc_wb_q <= l4_valid && (sc_wb_dec_d || sc_res_single != '0 || sc_res_double != '0);
+      sc_wb_q <= sc_wb_any_d;
       sc_wb_dec_q <= l4_valid && sc_wb_dec_d;
       sc_kill_q <= l4_valid ? sc_res_double : '0;
       sc_wb_set_q <= l4_line[ScSetWidth-1:0];
@@ -171,7 +191,6 @@ module lse_hn_pipe_wb
   wayvec_t                                      tag_double_q;
   wayvec_t                                      vec_double_q;
   wayvec_t                                      tag_live_q;  // valid and not LOST
-  logic                                         sf_wb_any_d;
 
   always_comb begin
     base_tag_en_d = '0;
@@ -188,11 +207,12 @@ module lse_hn_pipe_wb
       base_vec_en_d = '0;
     end
 
-    // every double-bit flag leads to a write of its way
-    sf_wb_any_d = l4_valid && ((walk_l4 ? pg_sf_wb : sf_wb_d) ||
+    // Every double-bit flag leads to a write of its way, and the decision's
+    // write enables are taken before their way is decoded.
+    sf_wb_any_d = l4_valid && ((walk_l4 ? (pg_sf_wb || pg_tag_en != '0 || pg_vec_en != '0) :
+        (sf_wb_d || sf_wb_tag_en_d || sf_wb_vec_en_d)) ||
         sf_res_tag_single != '0 || sf_res_vec_single != '0 ||
-        sf_res_tag_double != '0 || sf_res_vec_double != '0 ||
-        base_tag_en_d != '0 || base_vec_en_d != '0);
+        sf_res_tag_double != '0 || sf_res_vec_double != '0);
   end
 
   always_comb begin
