@@ -24,8 +24,15 @@ before it is asked for.
      - QoS class counts, admission, grant queues, RetryAck and PCrdGrant
    * - ``lse_hn_cam``
      - line and victim CAM, tail bits and next pointers of the wait chains
-   * - ``lse_hn_pipe``, ``lse_hn_decide``
-     - pass arbiter, arrays, decision, victim check, hit data queue
+   * - ``lse_hn_pipe``
+     - pass arbiter (``lse_hn_pipe_issue``), arrays, data side
+       (``lse_hn_pipe_data``)
+   * - ``lse_hn_pipe_decide``, ``lse_hn_decide``
+     - decision at L+4, walker and rebuild passes, array write-back and victim
+       check (``lse_hn_pipe_wb``)
+   * - ``lse_hn_pipe_victim``
+     - cache and filter pseudo-LRU, way partitions and exclusive monitor
+       (``lse_hn_pipe_excl``)
    * - ``lse_hn_snoop``
      - SNP issue, response collection, forward ordering
    * - ``lse_hn_data``
@@ -449,7 +456,13 @@ then evicts a dirty way, it is the same way that the pseudo-LRU registers at
 L+5, which the bound checker asserts. Otherwise the read is dropped, reports
 no error and takes no injected error. The victim buffer entry is allocated at L+5 with
 the victim's line, so the CAM holds it from then on, and its memory write is
-handed to the memory requests a cycle later. The write request needs at least
+handed to the memory requests a cycle later.
+
+The decision reads the victim buffer's room from a register. It is set when
+the free count, less the allocation of this cycle and the one that the pass
+now at L+4 makes in the next cycle, leaves at least one entry, so all eight
+entries can be in use at once. The late L+4 flag only selects between two
+compares made ahead. The write request needs at least
 four cycles to leave the slice, so its data is always in the slot before the
 CompDBIDResp can ask for it.
 
@@ -543,9 +556,10 @@ A way whose tag word failed no longer hits and is never a victim. A pass of
 a coherent request (reads, CleanUnique, MakeUnique, WriteUnique and the cache
 maintenance requests) that misses every good way of a set with a LOST way
 sends SnpCleanInvalid for its line to every cluster but the requester and
-sets the entry flag. ReadUnique, CleanUnique, MakeUnique and the cache
-maintenance requests snoop their requester as well, because it may hold the
-line in SD, and a CompData from the home must not overwrite its dirty copy.
+sets the entry flag. ReadUnique, CleanUnique, MakeUnique, the cache
+maintenance requests and atomics snoop their requester as well, because it
+may hold the line in SD, and a CompData from the home must not overwrite its
+dirty copy. Atomics differ at the completion pass (home atomics notes).
 At the completion pass:
 
 - if a cluster returned dirty data, the line was a lost one, and the first

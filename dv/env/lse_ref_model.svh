@@ -241,6 +241,8 @@ class lse_ref_model;
   // may lose a line and the test then looks for its record.
   bit tolerate_lost_data = 0;
   int unsigned lost_reads = 0;
+  int unsigned lost_by_line[dv_line_t];
+  int unsigned lost_never_held = 0;  // lost reads whose data the line never held
   int unsigned poison_checked = 0;  // deliveries held to a required poison
 
   function new(build_e build);
@@ -369,11 +371,12 @@ class lse_ref_model;
     resp_err_e kind;
     dv_line_t  line = pa_to_line(rec.req.addr);
     if (rec.req.opcode != REQ_DVM_OP && error_window(line, kind)) return err == kind;
+    if (atomics.cancelled_atomic(rec)) return err == RESP_ERR_NDERR;
     if (atomics.nderr_expected(rec)) return err == RESP_ERR_NDERR;
     if (err == RESP_ERR_OK) return 1;
     if (err == RESP_ERR_EXOK) return rec.req.excl;
-    if (err == RESP_ERR_DERR)
-      return lines.exists(line) && (view(line).error_possible || view(line).poison_possible != 0);
+    // DERR only for data from a memory read that failed; poison alone is OK
+    if (err == RESP_ERR_DERR) return lines.exists(line) && view(line).error_possible;
     return 0;
   endfunction
 
@@ -595,6 +598,9 @@ class lse_ref_model;
                       ),
                       flit.resp_err.name()
                       ));
+    lse_report::check(flit.resp_err != RESP_ERR_DERR || flit.poison == '1, $sformatf(
+                      "cluster %0d TxnID %0h: DERR beat %0d with poison %01h, expected every granule",
+                      cluster, flit.txn_id, flit.data_id, flit.poison));
     rec.beats[flit.data_id] = 1;
     rec.data_resp = flit.resp;
     if (flit.resp_err != RESP_ERR_OK) rec.data_err = flit.resp_err;
@@ -709,8 +715,15 @@ class lse_ref_model;
     reads_checked++;
     newest = lv.newest();
     if (!match && tolerate_lost_data) begin
+      bit held = 0;
+      foreach (lv.history[i]) if (equal_outside(lv.history[i], data, skip)) held = 1;
+      if (!held && lv.history_loose) held = lv.bytes_seen(data, skip);
       lost_reads++;
-      lse_report::info($sformatf("cluster %0d %s line %0h: data lost", cluster, what, line));
+      if (!lost_by_line.exists(line)) lost_by_line[line] = 0;
+      lost_by_line[line]++;
+      if (!held) lost_never_held++;
+      lse_report::info($sformatf("cluster %0d %s line %0h: data lost, %s", cluster, what, line,
+                                 held ? "an older value of the line" : "a value it never held"));
       return;
     end
     lse_report::check(match, $sformatf(
@@ -853,6 +866,10 @@ class lse_ref_model;
   function void note_mem_poison(dv_line_t line, dv_poison_t poison);
     lse_line_view lv = view(line);
     lv.poison_possible |= poison;
+  endfunction
+
+  function void note_mem_read_error(dv_line_t line);
+    view(line).error_possible = 1;
   endfunction
 
   function void note_mem_write_failed(dv_line_t line);
