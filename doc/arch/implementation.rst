@@ -429,8 +429,11 @@ have over 300 ps to spare:
 Home slice
 ~~~~~~~~~~
 
-Both slice shapes were synthesized alone with ``make synth-<unit>`` on two
-threads after the timing changes listed in the home slice notes (Timing).
+We want 150 ps of setup slack in every unit after synthesis with the wire
+model, because placement and routing take about that much. Both slice shapes
+were synthesized alone with ``make synth-<unit>`` on one or two threads,
+before and after the changes listed below. The "before" rows are the RTL
+before the changes, the "after" rows the RTL with all of them.
 
 .. list-table::
    :header-rows: 1
@@ -445,7 +448,7 @@ threads after the timing changes listed in the home slice notes (Timing).
      - hold slow (ps)
      - hold fast (ps)
      - result
-   * - ``lse_hn_slice_small``
+   * - ``lse_hn_slice_small``, before
      - 315,694
      - 358,432
      - 66,752
@@ -455,16 +458,71 @@ threads after the timing changes listed in the home slice notes (Timing).
      - 10.3
      - 5.7
      - fail
-   * - ``lse_hn_slice_large``
-     - 394,796
-     - 611,033
+   * - ``lse_hn_slice_small``, after
+     - 312,787
+     - 358,100
+     - 66,495
+     - 205.2
+     - 103
+     - 681.8
+     - 10.3
+     - 4.3
+     - pass
+   * - ``lse_hn_slice_large``, before
+     - 393,985
+     - 610,995
      - 83,043
-     - 6.7
-     - 63
-     - 607.4
+     - -153.0
+     - 3
+     - 620.5
      - 10.3
      - 0.9
+     - fail
+   * - ``lse_hn_slice_large``, after
+     - 391,139
+     - 610,697
+     - 82,751
+     - 200.6
+     - 90
+     - 855.0
+     - 10.3
+     - 5.7
      - pass
+
+Before the changes the small slice missed on the path from a memory read
+request into the stripe fold of the home address map, and the large slice
+on the path from the walker's state through the pass pick into the issue
+register. Runs of one RTL in between moved the worst path between these, the
+maintenance entry's allocation in the tracker and the filter's vector
+write-back, by up to 200 ps from run to run. We changed the following:
+
+- The memory request pick is registered before the address map's two
+  stages, so the stripe fold starts from a flop. A memory request leaves a
+  cycle later, and hits are not affected.
+- An urgent walker pass blocks the pass pick after the arbiter instead of
+  clearing the request vector ahead of it. The pass held in the issue
+  register is left out of the next round by its registered one-hot grant
+  instead of a decode of its entry number, and the one-hot pick is an OR in
+  groups of 16.
+- The walker's four poison states share the top bit of its state, which is
+  ``poison_busy`` itself.
+- The maintenance entry's start is registered. It used to run from the unit
+  busy flags and the walker state into the tracker's allocation and CAM. A
+  start one cycle late is safe, because the walker's poison wait also waits
+  for the allocation.
+- The filter write-back registers the decision's write and the double-bit
+  flags apart and merges them per way after the registers, in front of the
+  filter array's encoders. Its write valid no longer waits for the way
+  decode.
+- The pass arbiter's write-back bank mask comes from registers of its own.
+
+The worst path of the small slice is now from the victim poison flags into
+the tracker's blocked index (205.2 ps), and that of the large slice from the
+filter's clean hit flags through the decision into the action register at
+L+5 (200.6 ps). The decision also had the worst path of a run in between,
+from the pass registers of L+4 into the action register (70.5 ps in the small
+slice), so it is the first path to watch as the slice grows. The layout
+estimates stay under 150 ps (103 ps and 90 ps).
 
 A bank of the large slice's data array spans two rows of macros, and it is
 built as two RAMs with their own address and enable, so that no gate drives
@@ -472,11 +530,7 @@ the address pins of all 30 macros. Before that, the address of that array
 ended in one gate with over 160 fF of macro pins, which alone took more than
 a nanosecond in the synthesized netlist.
 
-``make synth-lse_noc_small`` was run once with the victim read and queue
-head changes, before the atomics and partitions were wired in. It missed
-setup by 205.8 ps, from the ``per_noc_arready`` input into the write job queue
-of an I/O home, and its other failing ends lay in the I/O bridge and the
-cluster port. No path of a slice was among its 200 worst ends.
+Hold at the fast corner is met in both shapes, by 4.3 ps and 5.7 ps.
 
 Layout
 ~~~~~~
