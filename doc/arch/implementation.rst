@@ -532,6 +532,15 @@ a nanosecond in the synthesized netlist.
 
 Hold at the fast corner is met in both shapes, by 4.3 ps and 5.7 ps.
 
+``make synth-lse_noc_small`` with these changes (1,669,743 cells) missed
+setup by 112.1 ps, from the request arbiter mask of an I/O bridge into the
+count of a write queue, and by 88.9 ps on the read queue of the same path.
+Its layout estimate met by 11 ps. The slice's paths of the whole build are
+the filter's clean hit flags into the data side's read line (49.6 ps) and
+into the action register (62.8 ps). The walker's path through the pass pick
+into the issue register, which missed by 31.8 ps in the run before, is no
+longer among the worst ends.
+
 Layout
 ~~~~~~
 
@@ -711,7 +720,10 @@ Not run
   the reset tree is built.
 - The gate-level run of the small build (one top-level test from X in the
   simulator) and the equivalence check of a routed netlist were not run.
-- The large build was not synthesized whole (out of memory, above).
+- The large build was not synthesized whole. The flat run ran out of
+  memory (above), and a run with the units kept (``lse_noc_large_KEEP``)
+  was stopped unfinished in word-level optimization after about 40
+  minutes, at 2.6 GB resident, on a machine shared with other runs.
 - The large top was timed at the slow corner only, because the unit models
   are written for that corner, and its hold figure covers only the paths
   between units.
