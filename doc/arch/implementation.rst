@@ -722,8 +722,8 @@ Not run
   simulator) and the equivalence check of a routed netlist were not run.
 - The large build was not synthesized whole. The flat run ran out of
   memory (above), and a run with the units kept (``lse_noc_large_KEEP``)
-  was stopped unfinished in word-level optimization after about 40
-  minutes, at 2.6 GB resident, on a machine shared with other runs.
+  was stopped unfinished in word-level optimization after 41
+  minutes, at 2.9 GB resident, on a machine shared with other runs.
 - The large top was timed at the slow corner only, because the unit models
   are written for that corner, and its hold figure covers only the paths
   between units.
