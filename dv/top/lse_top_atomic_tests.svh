@@ -889,8 +889,10 @@ endfunction
 function automatic void atom_set_lines(int unsigned first, int unsigned count, int unsigned skip,
                                        ref dv_line_t lines[$]);
   int unsigned found = 0;
+  // one candidate in two (small) or eight (large) hashes to slice 0
+  int unsigned candidates = (Build == BUILD_LARGE ? 16 : 4) * (count + skip);
   lines.delete();
-  for (int unsigned k = 0; lines.size() < count && k < 4 * (count + skip); k++) begin
+  for (int unsigned k = 0; lines.size() < count && k < candidates; k++) begin
     dv_line_t line = pa_to_line(AtomBase) + dv_line_t'(first) + dv_line_t'(k * 4096);
     if (atom_home_slice(line) != 0) continue;
     if (found++ < skip) continue;
