@@ -5,9 +5,10 @@ The fabric is synthesized unit by unit at the ASAP7 slow corner (SS, RVT,
 0.63 V, 100 C) against one set of constraints, ``syn/lse.sdc``, at the
 3,125 ps clock of 320 MHz. Units that are repeated in the mesh are
 synthesized once in each shape they take, with the parameters that the small
-and large tops give them. The small build is then synthesized whole. One
-crosspoint is taken through placement and routing with the stock
-OpenROAD-flow-scripts on its asap7 platform, at a slow and a fast corner.
+and large tops give them. The small build is then synthesized whole. The
+units are taken through placement and routing one by one with the stock
+OpenROAD-flow-scripts on its asap7 platform, at a slow and a fast corner,
+and each routed netlist is proved equal to its RTL.
 The tools behind each step and their versions are listed in
 ``tools/README.rst``.
 
@@ -41,16 +42,35 @@ Targets
      - proves the synthesized corner crosspoint equal to its RTL
      - ``build/syn/equiv_xp/``
    * - ``make pnr``
-     - places and routes the middle crosspoint from its synthesized netlist
-       and times the routed design at both corners
-     - ``build/pnr/``
+     - places and routes every block of ``syn/pnr/blocks.mk``, checks each
+       routed netlist against its RTL and prints the table; fails on a
+       missing figure, a DRC, an unrouted net, a negative slack or a check
+       that is not proved
+     - ``build/pnr/``, ``build/pnr/table.txt``
+   * - ``make pnr-<block>``
+     - the layout of one block, timed at both corners after routing
+     - ``build/pnr/summary_<block>.txt``
+   * - ``make equiv-pnr-<block>``
+     - proves the routed netlist of one block equal to its RTL, with the RAM
+       macros compared at their pins
+     - ``build/pnr/equiv_<block>/``
+   * - ``make gls``
+     - runs one top-level test (``GLS_TEST``, default ``coherent``) on the
+       synthesized small build with the macro models
+     - ``build/gls/``
+   * - ``make gls-xstart``
+     - resets the synthesized small build from unknown flops and checks that
+       every control output is known from then on
+     - ``build/gls/xstart.log``
 
 Settings live outside the tool folder. ``syn/platform.mk`` names the cell
 libraries, LEF and wire values of the installed platform, which are read in
 place and never copied. ``syn/units.mk`` gives each synthesized unit its top
-module, file lists and parameters. ``syn/pnr/config.mk`` holds the flow
-variables of the layout and ``syn/pnr/final_timing.tcl`` the per-corner
-timing of the routed design.
+module, file lists and parameters. ``syn/pnr/blocks.mk`` lists the blocks
+that are laid out and the reduced sizes of those that need them,
+``syn/pnr/config.mk`` holds the flow variables of the layout for every block,
+and ``syn/pnr/final_timing.tcl`` writes the per-corner timing and the routing
+counts of the routed design.
 
 Constraints
 ~~~~~~~~~~~
@@ -90,9 +110,16 @@ stand for that register and the wire to it.
      - asynchronous assertion; recovery and removal are timed in layout
        once the reset tree is built
 
-Port delays refer to a virtual clock, ``clk_port``. Before the clock tree it
-equals ``clk``. In layout a floorplan hook gives it the latency of the built
-tree, because the far register hangs on the same tree in the full design.
+Port delays count from the arrival of ``clk`` at one flop of the unit
+(``-reference_pin``). The register across the boundary hangs on a tree that
+the full design balances to the same insertion delay, so after the clock
+tree is built each corner's ports see that corner's insertion delay. Before
+the tree, and in synthesis, the clock is ideal and the delays count from its
+edge. The clock tree is built with a skew limit of 40 ps, because the spread
+of the other flops around the reference flop is paid at the ports in hold.
+An earlier scheme gave a virtual port clock the latency of the built tree,
+but one latency had to span both corners, and the difference between the
+slow and fast trees was charged to every port in hold.
 
 RAM macros
 ~~~~~~~~~~
@@ -481,47 +508,197 @@ cluster port. No path of a slice was among its 200 worst ends.
 Layout
 ~~~~~~
 
-``make pnr`` took ``lse_xp_middle`` (93,664 cells from synthesis) through
-floorplan, placement, clock tree, routing and fill in about ten minutes on
-four threads. The core is kept at half use, and the 8,349 port pins take
-every track of the die edge, since every second track held only 7,008.
-Port buffers are left out.
+The blocks of ``syn/pnr/blocks.mk``, every unit shape of the small build and
+the middle crosspoint of the large one, are laid out from their synthesized
+netlists with one flow config
+(``syn/pnr/config.mk``) and one SDC (``syn/lse.sdc``). The flow runs
+floorplan, macro placement, placement, clock tree, global and detailed
+routing and fill. Setup is repaired at the slow corner and hold at both,
+with a 5 ps margin. The routed design is then extracted and timed at both
+corners, and its nets are counted, by ``syn/pnr/final_timing.tcl``. Port
+buffers are left out, because every port faces a register in the next unit.
+Cores are kept at half use, and at 45% for the slice, whose area is three
+quarters macros.
+
+Blocks are laid out whole at the sizes of ``syn/units.mk`` where the layout
+fits in the time of a release run, which held for the crosspoint and the
+cluster port although both are past 40,000 cells. The slice is past
+300,000 cells at full size and still past 200,000 with a smaller tracker,
+because most of its logic is data buffers, queues and ECC, which no size
+parameter reaches. It is laid out at reduced sizes (16 tracker entries, 256
+filter sets and 128 cache sets, otherwise slice 0 of the small build), where
+every array that sits in macros at full size still does: 108
+``fakeram7_128x64``, 24 ``fakeram7_256x256`` and 12 ``fakeregfile_32x46``.
+Every block was laid out from the RTL of commit ``5d2ba7d``.
 
 .. list-table::
    :header-rows: 1
 
-   * - figure
-     - slow corner (WC)
-     - fast corner (BC)
-   * - setup slack, register to register
-     - 1,190.0 ps
-     - 1,535.4 ps
-   * - setup slack, ports
-     - 1,667.4 ps
-     - 1,997.8 ps
-   * - hold slack, register to register
-     - 39.8 ps
-     - 17.2 ps
-   * - hold slack, ports
-     - -82.9 ps
-     - -203.3 ps
+   * - block (``make pnr-<block>``)
+     - sizes
+     - cells
+     - area (um2)
+     - setup slow (ps)
+     - setup fast (ps)
+     - hold slow (ps)
+     - hold fast (ps)
+     - router DRC
+     - unrouted nets
+     - equivalence (``make equiv-pnr-<block>``)
+   * - ``lse_xp_middle``
+     - full
+     - 106,546
+     - 14,702.4
+     - 1,366.5
+     - 1,763.5
+     - 8.5
+     - 8.9
+     - 0
+     - 0
+     - equivalent
+   * - ``lse_xp_corner``
+     - not laid out
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``lse_cluster_port_small``
+     - full
+     - 94,791
+     - 13,593.4
+     - 1,206.1
+     - 1,680.2
+     - 11.5
+     - 9.6
+     - 0
+     - 0
+     - not finished when this was written
+   * - ``lse_hn_slice_reduced``
+     - reduced
+     - 285,898
+     - 143,926.0
+     - 699.0
+     - 1,450.4
+     - 28.9
+     - 11.8
+     - 0
+     - 0
+     - not finished when this was written
+   * - ``lse_mem_port``
+     - full, stopped in routing
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 402
+     - -
+     - not run (no routed netlist)
+   * - ``lse_io_bridge_small``
+     - not laid out
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``lse_io_home``
+     - full
+     - 40,219
+     - 5,922.4
+     - 1,010.0
+     - 1,132.1
+     - 15.4
+     - 12.2
+     - 0
+     - 0
+     - equivalent
+   * - ``lse_misc_node_small``
+     - full
+     - 7,627
+     - 1,044.5
+     - 1,537.5
+     - 1,846.0
+     - 8.8
+     - 11.9
+     - 0
+     - 0
+     - equivalent
 
-The routed design has 148,476 cells, 151,327 nets all routed, no router DRC
-violation after five iterations and no antenna violation. The flow's own
-final report, over both corners, gives setup +1,188.9 ps and hold -100.2 ps
-with 782 failing ends, so ``make pnr`` fails.
+The cells are the flow's count of standard cells in the routed design, and
+the area is that of the cells and macros. Slack is the worst over every path group,
+ports included.
 
-Every hold miss is on a port. The clock tree of the crosspoint reaches its
-registers between 157 ps and 300 ps at the slow corner, and the port clock
-takes that whole range: inputs are checked against the earliest arrival and
-outputs against the latest. Hold repair added over 20,000 buffers on the
-inputs and stopped at its buffer limit. The fast-corner port figure is also
-pessimistic, because the routed design's constraints carry the slow
-corner's port clock latency. Closing it needs a tree with less spread, or
-port constraints that are set per corner from the tree built at the top
-level. A first run with the port delays on ``clk`` itself put every input
-over 200 ps ahead of the propagated clock and missed hold by 227 ps after
-the same buffer limit.
+The clock tree reaches the flops of a block within 2 ps to 29 ps of one
+another at the slow corner (``lse_misc_node_small`` 108 ps to 110 ps,
+``lse_xp_middle`` 266 ps to 272 ps, the slice 475 ps to 504 ps), so the
+ports need few hold buffers: 53 in the misc node, 110 in the cluster port,
+832 in the I/O home, 942 in the middle crosspoint and 1,007 in the slice.
+The slice took 7,032 s and 4.1 GB on two threads of a loaded machine, and
+its setup slack of -88.0 ps after synthesis was repaired in layout. An
+earlier run of the middle crosspoint, with the virtual port clock, missed
+port hold by 82.9 ps at the slow corner and 203.3 ps at the fast one after
+over 20,000 hold buffers.
+
+Each routed netlist is proved equal to the RTL at the block's sizes with
+registers free, the RAM macros as boxes compared at their pins, and the
+taps, fillers and decaps ignored. The checks took from under a minute (misc
+node) to about 18 minutes (I/O home, seven macros) on a loaded machine.
+
+Not laid out, or not closed:
+
+- ``lse_mem_port`` (68,799 cells, five ``fakeregfile_128x64`` and seven
+  ``fakeregfile_32x46``) was stopped in detailed routing after seven
+  iterations with 402 violations left, 377 of them M4 spacing where wires
+  reach the pins of the ``fakeregfile_128x64`` macros, which sit on every
+  second M4 track of one edge. Placement and the clock tree had passed
+  (505 hold ends repaired with 1,277 buffers). A second run with a wider
+  macro halo was not made for lack of time, so there is no fix yet.
+- ``lse_xp_corner`` (118,553 cells) and ``lse_io_bridge_small`` (119,367
+  cells) were synthesized but not laid out, for lack of time on a machine
+  shared with other runs. Both are past 40,000 cells, and the I/O bridge
+  has no size parameter to reduce.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+The synthesized small build (``make synth-lse_noc_small``, 1,677,242 cells
+and 391 macros) runs in the simulator with the platform's RVT cell models,
+timing off, and the project's models of the macros. Every flop starts
+unknown, because the simulator is four-state and the cell models set none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - make target
+   * - reset from unknown flops, every valid, credit, ready, link
+       handshake, interrupt and APB output checked on every edge after the
+       reset input is released
+     - pass: ``noc_ready`` asserted 516 cycles after the release, as in the
+       RTL, and 716 edges checked with no unknown control output
+     - ``make gls-xstart``
+   * - ``coherent`` (576 reads, writes and evictions from every cluster,
+       checked by the reference model)
+     - fail: stopped by its 3,600 s time-out after 10.8 minutes of CPU on a
+       loaded machine, with no summary line; its last message was
+       ``noc_ready`` 517 cycles after the release
+     - ``make gls``
+   * - ``sharing`` (ownership passed around all four clusters, checked by
+       the reference model)
+     - not finished when this was written
+     - ``make gls GLS_TEST=sharing``
+
 
 Large build
 ~~~~~~~~~~~
@@ -647,16 +824,15 @@ rest of ``make synth-large-units`` was not repeated.
 Not run
 ~~~~~~~
 
-- No RAM macro is placed. Synthesis times the macro pins from their
-  libraries, and the home slice and memory port were not laid out.
-- Only the middle crosspoint was laid out. The corner crosspoint, the other
-  units and the small build were synthesized only.
-- The layout of the middle crosspoint was not repeated after its inputs got
-  head registers, so its figures are those of the earlier RTL.
-- Recovery and removal on the reset nets are not timed before layout, where
-  the reset tree is built.
-- The gate-level run of the small build (one top-level test from X in the
-  simulator) and the equivalence check of a routed netlist were not run.
+- The memory port, the corner crosspoint and the I/O bridge were not laid
+  out to the end (Layout), and the small and large builds are not laid out
+  whole.
+- No top-level test has yet passed on the synthesized netlist. The runs
+  were cut off by their time-outs on a machine shared with other work
+  (Gate-level runs).
+- Recovery and removal on the reset nets are not timed, before or after
+  layout, because a unit's reset tree starts at its ``rst_n`` port, which
+  has a false path.
 - The large build was not synthesized whole (out of memory, above).
 - The large top was timed at the slow corner only, because the unit models
   are written for that corner, and its hold figure covers only the paths
