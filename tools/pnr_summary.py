@@ -100,7 +100,7 @@ def table(pnr_dir, names):
             pass
         if values["status"] != "pass":
             failed = 1
-        values["status"] = values["status"].split(" ")[0]
+        values["status"] = values["status"].split(" (")[0]
         rows.append([str(values.get(column, "-")) for column in columns])
     widths = [max(len(column), *(len(row[index]) for row in rows)) for index, column in enumerate(columns)]
     for row in [columns] + rows:
