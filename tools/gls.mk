@@ -4,7 +4,7 @@
 # unknown, since the simulator is four-state and the cell models set none.
 GLS_DIR := $(BUILD_DIR)/gls
 GLS_NETLIST = $(SYN_DIR)/lse_noc_small/lse_noc_small.v
-GLS_TEST ?= coherent
+GLS_TEST ?= sharing
 GLS_SEED ?= 1
 GLS_TIMEOUT ?= 3600
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
