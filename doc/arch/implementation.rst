@@ -55,7 +55,7 @@ Targets
        macros compared at their pins
      - ``build/pnr/equiv_<block>/``
    * - ``make gls``
-     - runs one top-level test (``GLS_TEST``, default ``coherent``) on the
+     - runs one top-level test (``GLS_TEST``, default ``sharing``) on the
        synthesized small build with the macro models
      - ``build/gls/``
    * - ``make gls-xstart``
@@ -693,11 +693,13 @@ unknown, because the simulator is four-state and the cell models set none.
      - fail: stopped by its 3,600 s time-out after 10.8 minutes of CPU on a
        loaded machine, with no summary line; its last message was
        ``noc_ready`` 517 cycles after the release
-     - ``make gls``
+     - ``make gls GLS_TEST=coherent``
    * - ``sharing`` (ownership passed around all four clusters, checked by
        the reference model)
-     - not finished when this was written
-     - ``make gls GLS_TEST=sharing``
+     - pass: 312 requests to 24 lines passed around the four clusters, 168
+       reads and 192 snoops, 11,853 checks passed and none failed, in
+       1,062 s and 3.8 GB
+     - ``make gls``
 
 
 Large build
@@ -827,9 +829,9 @@ Not run
 - The memory port, the corner crosspoint and the I/O bridge were not laid
   out to the end (Layout), and the small and large builds are not laid out
   whole.
-- No top-level test has yet passed on the synthesized netlist. The runs
-  were cut off by their time-outs on a machine shared with other work
-  (Gate-level runs).
+- The ``coherent`` top-level test did not finish on the synthesized netlist
+  within its time-out on a machine shared with other work. ``sharing`` is
+  the top-level test that passed there (Gate-level runs).
 - Recovery and removal on the reset nets are not timed, before or after
   layout, because a unit's reset tree starts at its ``rst_n`` port, which
   has a false path.
