@@ -824,19 +824,33 @@ function above wired in.
      - worst setup slack
      - worst path
    * - small (512 cache sets, 2 memory ports)
-     - -41.9 ps
-     - memory read request into the stripe fold of the address map
+     - +205.2 ps
+     - victim poison flags into the tracker's block index
    * - large (1,024 cache sets, 6 memory ports)
-     - +6.7 ps
-     - filter double-bit flags into the vector words of the write-back
+     - +200.6 ps
+     - the decision into the action register
 
-Both are paths that earlier runs met by a wide margin, and the synthesis
-tool's choices move them by a few hundred picoseconds when other logic
-changes. The fold path met by 211.8 ps to 347.7 ps in runs of the same
-address map RTL, and the vector write-back of the filter rebuild follows the
-decision in the same cycle. Hold is met at both corners.
+These runs were made before the atomic broadcast and operand cancel changes
+were merged, and a run of the small slice with them gave +156.5 ps. Results
+move by up to about 200 ps from run to run as other logic changes, and in
+one run the decision path came to +70.5 ps, so it is the path to watch. Hold
+is met at both corners. The timing section of the implementation notes gives
+the figures before these changes.
 
-The paths that missed the clock in earlier runs, and what cut them:
+The three paths that missed in the run before, and what cut them:
+
+- The memory read request into the stripe fold of the address map. The job
+  pick is registered before the address map, so a memory request leaves one
+  cycle later and hits are not affected.
+- The walker's state through the pass pick into the issue register. An
+  urgent walker pass blocks the pick after the arbiter instead of clearing
+  its requests, the pass in the issue register is excluded by a registered
+  one-hot grant, the poison states share one state bit, and the maintenance
+  entry's start is a register.
+- The filter's double-bit flags into the vector write-back. The decision's
+  write and the flags are registered apart and merged after the registers.
+
+Paths that missed the clock in still earlier runs, and what cut them:
 
 - The dirty victim read of an install. The data array's address and enable
   were built from the filter and tag results through the decision and the
