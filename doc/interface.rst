@@ -50,13 +50,17 @@ Two builds of one RTL are shipped, each with its own top module and file list.
 Clock and reset
 ---------------
 
-The whole block runs on ``clk`` (320 MHz). ``rst_n`` is active low and
-asynchronous, and its release is synchronized inside the block.
+The whole block runs on ``clk`` (320 MHz), so it has one clock domain.
+``rst_n`` is active low and asynchronous, and its release is synchronized
+inside the block. Every unit of the fabric takes the synchronized reset, and
+no unit has a reset of its own, so a reset of part of the fabric does not
+exist. The only partial reset is that of one cluster (below).
 
 A reset drops every transaction in flight, so the agents outside (clusters,
 memory, peripherals, I/O masters) must be reset with the fabric. After reset
 each slice sweeps its tag and filter arrays to invalid, which takes at most
-514 cycles (Home slice, Link credits and readiness). No port accepts a transfer until the whole fabric is ready:
+514 cycles (Home slice, Link credits and readiness). From the cycle
+``rst_n`` falls until the whole fabric is ready, no port accepts a transfer:
 
 - cluster links grant no credits and acknowledge no link activation,
 - every AXI4 subordinate ``READY`` output stays low, and no AXI4 manager
@@ -581,6 +585,33 @@ model keeps it.
 
 The memory port behaviour (hazards, error handling) is in the memory port
 section.
+
+Performance
+-----------
+
+The fabric meets the figures below. Each is measured at the ports, and a
+top-level test checks it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - conditions
+     - bound
+   * - ReadShared latency
+     - unloaded ReadShared that hits in the system cache, with the cluster
+       port and the home slice on adjacent crosspoints, from the cycle the
+       fabric takes the REQ flit to the cycle the cluster takes the first
+       CompData beat
+     - at most 24 cycles
+   * - read throughput
+     - small build, four clusters reading lines that sit in the system cache
+       and that no other cluster holds, so no snoop is sent
+     - at least 0.8 lines per cycle over all clusters
+   * - recovery from a silent cluster
+     - every transaction of another cluster on a line that the silent
+       cluster held or asked for, counted from the isolation
+     - complete within 2,000 cycles
 
 .. include:: spec/io_bridge.rst
 

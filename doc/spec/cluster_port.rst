@@ -311,62 +311,76 @@ and ignore writes.
 
    * - offset
      - register
+     - access
      - fields
      - reset
    * - 0x100 + 16 r
      - region r base low (r = 0 to 15)
+     - RW
      - [31:12] PA[31:12]
      - 0
    * - 0x104 + 16 r
      - region r base high
+     - RW
      - [15:0] PA[47:32]
      - 0
    * - 0x108 + 16 r
      - region r control
+     - RW
      - [31] valid, [22:16] target node, [5:0] size (log2 bytes)
      - 0
    * - 0x200
      - hash control
+     - RW
      - [31] valid, [17:16] targets (0: 1, 1: 2, 2: 4, 3: 8), [5:0] size of
        the group's range
      - valid, the build's slice count, size 48
    * - 0x204, 0x208
      - hash base low, high
+     - RW
      - as region base
      - 0
    * - 0x20C
      - hash mask low
+     - RW
      - [31:0] mask of PA[37:6]
      - all ones
    * - 0x210
      - hash mask high
+     - RW
      - [9:0] mask of PA[47:38]
      - all ones
    * - 0x220 + 4 t
      - hash target t (t = 0 to 7)
+     - RW
      - [6:0] node
      - the build's slices in order, then slice 0
    * - 0x240
-     - default target (read only)
+     - default target
+     - RO
      - [6:0] misc node
      - misc node
    * - 0x300
      - snoop-response timeout
+     - RW
      - [19:0] cycles, 0 off
      - 4,096
    * - 0x304
      - isolation
+     - RO, [31] write 1
      - [0] isolated, [1] cause timeout, [2] cause link fault, [3] cluster reset
        seen, [4] filter purge running, [5] requests in flight, [6] grants unused or
-       awaited, [7] clear allowed (all read only); write 1 to [31] to clear
+       awaited, [7] clear allowed. Writing 1 to [31] clears the isolation
      - 0
    * - 0x308
-     - occupancy (read only)
+     - occupancy
+     - RO
      - [6:0] requests in flight, [13:8] snoops outstanding, [22:16] unused
        grants, [31:24] grants awaited after RetryAck
      - 0
    * - 0x30C
-     - link state (read only)
+     - link state
+     - RO
      - [1:0] up, [3:2] down (0 stop, 1 activate, 2 run, 3 deactivate), [5:4]
        domain (0 out, 1 entering, 2 in, 3 leaving)
      - 0

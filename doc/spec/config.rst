@@ -123,7 +123,8 @@ Misc node page
 
 The misc node device page carries the common head with type 8 and no
 children, and the unit registers below. All are read-only, and writes are
-ignored. Counters wrap.
+ignored. Counters wrap. ``DEFAULT_COUNT``, ``RETRY_COUNT``, ``DVM_COUNT``
+and ``DVM_STATUS`` are zero after reset.
 
 .. list-table::
    :header-rows: 1

@@ -39,6 +39,12 @@ Completions
      - UD or SD
      - CompDBIDResp, then the requester sends CopyBackWrData
      - no
+   * - WriteCleanFull
+     - UD, SD or UC
+     - CompDBIDResp, then the requester sends CopyBackWrData and keeps a
+       clean copy (UC from UD or UC, SC from SD), and the home keeps it as a
+       holder
+     - no
    * - WriteEvictFull
      - UC
      - CompDBIDResp, then the requester sends CopyBackWrData
@@ -52,6 +58,9 @@ Completions
      - CompDBIDResp once every other copy is invalidated, then the requester
        sends NonCopyBackWrData
      - no
+
+Comp and CompDBIDResp in this table carry state I, except the Comp_UC of
+CleanUnique.
 
 The home takes the requester of a write-unique to hold no copy of the line,
 so it never snoops that requester, not even in the broadcast for a LOST or
@@ -90,7 +99,10 @@ owner, or passes the dirty line with SnpRespDataFwded and keeps UC or SC.
 
 A holder that has a WriteBackFull or WriteEvictFull outstanding answers any
 snoop by going to I, returns dirty data to the home (SnpRespData_I_PD) and
-never forwards. The home then sends the CompData itself.
+never forwards. The home then sends the CompData itself. A holder with a
+WriteCleanFull outstanding answers from its state like any other holder, and
+its CopyBack then carries the state the snoop left (SC after a
+SnpCleanShared from SD, for instance).
 
 Requests that meet on one line
 ------------------------------
@@ -105,7 +117,8 @@ resend is accepted.
 * A snoop from an earlier transaction can reach a requester whose own request
   to the line is outstanding. The requester answers from its current state,
   and the home treats its request by the state the filter shows when the
-  request's turn comes.
+  request's turn comes. An Evict whose line a snoop took first still
+  completes with Comp I.
 * A back-invalidation (SnpCleanInvalid) of a line that the filter evicts can
   reach a requester whose ReadUnique or CleanUnique to that line is
   outstanding. The request waits until the back-invalidation completes and is

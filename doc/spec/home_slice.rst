@@ -233,7 +233,8 @@ are handled in the same way.
        set, so it reads poisoned until the granule is fully written again
      - deferred
    * - double-bit, cache tag word that may hold a dirty line
-     - way invalidated
+     - way invalidated. A dirty line's data is lost, and later reads of the
+       line return the older value in memory
      - uncontainable
    * - double-bit, cache tag word known clean
      - way invalidated, the line is read from memory again
@@ -520,17 +521,17 @@ read as zero and ignore writes.
    * - 0x240
      - ``STATUS``
      - RO
-     - 
+     - 0, [16] set once the slice is ready
      - [7:0] entries in use, [16] slice ready
    * - 0x244
      - ``CLASS_USED``
      - RO
-     - 
+     - 0
      - [8c+7:8c] entries held by class *c*
    * - 0x248
      - ``CLASS_GRANTED``
      - RO
-     - 
+     - 0
      - [8c+7:8c] PCrdGrants of class *c* not yet used or returned
    * - 0x24C
      - ``PROTOCOL_ERRORS``
@@ -540,7 +541,7 @@ read as zero and ignore writes.
    * - 0x250 + 4p
      - ``PORT_OUTp``
      - RO
-     - 
+     - 0
      - [6:0] reads, [14:8] writes in flight at memory port *p*
    * - 0x270
      - ``SCRUB_INTERVAL``

@@ -243,26 +243,32 @@ node, counting them against memory port 0 in ``PORT_LIMIT0`` and
 
    * - offset
      - name
+     - access
      - contents
      - reset
    * - 0x100
      - ``SAM_CONTROL``
+     - RW
      - [2:0] stripe count *N*, 1 to 6. A write of 0 or 7 leaves it unchanged
      - the build's memory port count
    * - 0x104
      - ``SAM_TOP_BITS``
+     - RW
      - [5:0] ``TOP0``, [13:8] ``TOP1``, [21:16] ``TOP2``
      - 30, 31, 32
    * - 0x108
      - ``SAM_STRIPE_MAP``
+     - RW
      - [3i+2:3i] port of stripe *i*, *i* = 0 to 5
      - *i*
    * - 0x110, 0x118
      - ``REGIONr_BASE``
+     - RW
      - [31:0] base address bits [47:16]
      - 0
    * - 0x114, 0x11C
      - ``REGIONr_CTRL``
+     - RW
      - [0] enable, [13:8] size as log2 bytes (read back limited to 16 to
        48), [22:16] target node ID
      - disabled, 16, 0
@@ -270,36 +276,51 @@ node, counting them against memory port 0 in ``PORT_LIMIT0`` and
 Registers
 ~~~~~~~~~
 
-The port's page holds these registers after the common head. Occupancy
-registers are read only. The error counters saturate at 0xFFFFFFFF, and a
-write of any value clears one.
+The port's page holds these registers after the common head. The error
+counters saturate at 0xFFFFFFFF, and a write of any value clears one.
 
 .. list-table::
    :header-rows: 1
 
    * - offset
      - name
+     - access
+     - reset
      - contents
    * - 0x100
      - ``READ_SLOTS``
+     - RO
+     - 0
      - read slots in use, 0 to 64
    * - 0x104
      - ``READS_ON_AXI``
+     - RO
+     - 0
      - reads issued on AR whose last R beat has not arrived, 0 to 64
    * - 0x108
      - ``WRITE_REQUESTS``
+     - RO
+     - 0
      - write request entries in use, 0 to 48
    * - 0x10C
      - ``WRITES_ON_AXI``
+     - RO
+     - 0
      - writes issued on AW whose B has not arrived, 0 to 32
    * - 0x110
      - ``READ_ERRORS``
+     - RO, write clears
+     - 0
      - R beats with SLVERR or DECERR
    * - 0x114
      - ``WRITE_ERRORS``
+     - RO, write clears
+     - 0
      - B responses with SLVERR or DECERR
    * - 0x118
      - ``PROTOCOL_ERRORS``
+     - RO, write clears
+     - 0
      - flits with bad header parity, unknown opcodes and unmatched write data
 
 Reset

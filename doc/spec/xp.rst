@@ -148,18 +148,23 @@ device ports in port order. The unit registers are:
    * - offset
      - register
      - access
+     - reset
    * - 0x100
      - flits with bad header parity, all inputs and channels
      - read, write clears
+     - 0
    * - 0x104
      - flits with bad data parity
      - read, write clears
+     - 0
    * - 0x108
      - unroutable flits dropped
      - read, write clears
+     - 0
    * - 0x110, 0x114, 0x118, 0x11C
      - flits sent on REQ, RSP, SNP and DAT, all outputs
      - read, write clears
+     - 0
 
 Every counter is 32 bits. The error counts saturate and the flit counts wrap.
 A counter trails its events by up to three cycles. Other unit offsets read as
