@@ -149,7 +149,8 @@ column names the tests or runs that cover it.
      - Tag, filter and data arrays are split into four banks by set with
        fixed read and write stages. PLRU bits sit in 1R1W register files.
      - slice test ``throughput`` (``make test-hn``), which fails below 0.8
-       passes per cycle on random sets
+       passes per cycle on random sets; top-level test ``throughput``
+       (``make test-top``) for the fabric's 0.8 lines per cycle
    * - 14
      - A write held its memory slot from request to B, about 130 cycles, and a
        write blocked at the head of the memory port's REQ input stalled
