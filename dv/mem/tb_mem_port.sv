@@ -563,6 +563,20 @@ module tb;
     end
   end
 
+  // RESPONSE READY AROUND RESET
+  // The port's flops are unknown until the first edge with rst_n low.
+  logic reset_seen_q = 1'b0;
+  logic noc_ready_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (reset_seen_q) begin
+      if (!rst_n || !noc_ready) check(!rready && !bready, "RREADY and BREADY low before noc_ready");
+      else if (noc_ready_seen_q) check(rready && bready, "RREADY and BREADY high after noc_ready");
+    end
+    if (!rst_n) reset_seen_q <= 1'b1;
+    noc_ready_seen_q <= rst_n && noc_ready;
+  end
+
   // CONFIGURATION ACCESS
   task automatic cfg_access(input bit write, input logic [11:0] byte_offset,
                             input logic [31:0] wdata, output logic [31:0] rdata);

@@ -220,6 +220,7 @@ module lse_mem_port
   ) u_rd (
       .clk(clk),
       .rst_n(rst_n),
+      .noc_ready(noc_ready),
       .dec_rd_alloc(dec_rd_alloc),
       .dec_rd_line(dec_line),
       .dec_rd_home(dec_q.src_id),
@@ -256,6 +257,7 @@ module lse_mem_port
   ) u_wr (
       .clk(clk),
       .rst_n(rst_n),
+      .noc_ready(noc_ready),
       .dec_wr_line(dec_line),
       .wr_dec_wait_valid(wr_dec_wait_valid),
       .wr_dec_wait_slot(wr_dec_wait_slot),

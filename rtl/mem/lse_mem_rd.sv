@@ -11,6 +11,7 @@ module lse_mem_rd
 ) (
     input logic clk,
     input logic rst_n,
+    input logic noc_ready,
 
     // read slot allocation
     input  logic                            dec_rd_alloc,
@@ -159,7 +160,9 @@ module lse_mem_rd
   assign mp_mem_arvalid = arvalid_q;
 
   // R INPUT REGISTER
-  // Every beat has its place in the slot's buffer, so RREADY stays high.
+  // Every beat has its place in the slot's buffer, so RREADY stays high. It
+  // rises only after noc_ready, because a beat taken earlier has no slot and
+  // would go out as CompData to an unknown home.
   logic rready_q;
   logic r_valid_q;
   axi_r_t r_q;
@@ -171,7 +174,7 @@ module lse_mem_rd
       rready_q  <= 1'b0;
       r_valid_q <= 1'b0;
     end else begin
-      rready_q  <= 1'b1;
+      rready_q  <= noc_ready;
       r_valid_q <= mem_mp_rvalid && rready_q;
     end
   end

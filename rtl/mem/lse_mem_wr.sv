@@ -14,6 +14,7 @@ module lse_mem_wr
 ) (
     input logic clk,
     input logic rst_n,
+    input logic noc_ready,
 
     // hazard lookup for the request in the decode register
     input line_addr_t dec_wr_line,
@@ -192,14 +193,15 @@ module lse_mem_wr
 
   assign b_index = b_q.id[SlotIndexWidth-1:0];
 
-  // Every B has a slot to land in, so BREADY stays high once out of reset.
+  // Every B has a slot to land in, so BREADY stays high from the cycle after
+  // noc_ready. A B taken earlier would free a slot that was never used.
   logic bready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bready_q <= 1'b0;
     end else begin
-      bready_q <= 1'b1;
+      bready_q <= noc_ready;
     end
   end
 
