@@ -63,14 +63,21 @@ each slice sweeps its tag and filter arrays to invalid, which takes at most
 ``rst_n`` falls until the whole fabric is ready, no port accepts a transfer:
 
 - cluster links grant no credits and acknowledge no link activation,
-- every AXI4 subordinate ``READY`` output stays low, and no AXI4 manager
-  request is issued,
+- every AXI4 ``READY`` output stays low, ``RREADY`` and ``BREADY`` of the
+  manager ports included, and no AXI4 manager request is issued,
 - the APB4 port holds ``PREADY`` low on an access that starts during this time
   and completes it once the fabric is ready.
 
 ``noc_ready`` rises when the sweep is done and stays high until the next reset.
 The first transfer may be presented in the first cycle after ``noc_ready``
 rises.
+
+A reset of a memory controller, the peripheral fabric or an I/O master without
+the fabric is outside this specification while any AXI4 transfer is open on
+its port, a write burst with W beats still to come included. The fabric has
+no timeout on these ports, so the requests that wait for such a transfer
+never complete. Such an agent may be reset alone only while its port is idle,
+and while in reset it must hold its ``VALID`` and ``READY`` outputs low.
 
 A cluster that is reset alone signals it on ``cl_noc_rst_n`` and is handled by
 its cluster port, as described under the cluster link.

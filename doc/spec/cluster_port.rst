@@ -147,6 +147,28 @@ with the snoop's ``txn_id``, ``isolated`` clear).
   cluster in the DVM domain. The port lowers ``noc_cl_syscoack`` once every
   snoop it forwarded has its response and all forwarded data.
 
+A ``cl_noc_syscoreq`` raised while either direction is not in run is not a
+fault. The cluster stays out of the domain, with its snoops answered by the
+port and ``noc_cl_syscoack`` low, and the entry starts in the first cycle in
+which both directions are in run and ``cl_noc_syscoreq`` is still high.
+
+The port answers for a cluster out of the domain as for a cluster that holds
+no line. A cluster must therefore leave the domain holding no line in any
+state and with no request in flight that gives it or takes from it a line.
+Out of the domain it must not send ReadShared, ReadClean,
+ReadNotSharedDirty, ReadUnique, CleanUnique, MakeUnique, Evict or a CopyBack.
+Its other requests (ReadOnce, ReadNoSnp, the write-unique and WriteNoSnp
+requests, cache maintenance, stash requests, atomics and DVMOp) are served
+as in the domain.
+
+The port does not check the domain state of a request. A cluster that breaks
+the rule above is served as usual and recorded as a holder, but the first
+snoop of the line is answered SnpResp_I by its port, so the home drops it as
+a holder while the cluster keeps its copy, which is no longer coherent. Dirty
+data in that copy is lost, because the home serves the line from the system
+cache or memory and discards a later CopyBack from a cluster that its filter
+no longer shows. No error is recorded.
+
 Limits
 ~~~~~~
 

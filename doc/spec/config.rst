@@ -19,6 +19,12 @@ distance of the page along the configuration ring and on the unit behind it.
 An access that starts before ``noc_ready`` waits, with ``PREADY`` low, and is
 carried out once ``noc_ready`` is high.
 
+An access in progress when ``rst_n`` falls gets no answer. ``PREADY`` goes low
+with the reset, and the access is dropped along with the rest of the fabric's
+state. A manager that holds ``PSEL`` and ``PENABLE`` high through the reset
+sees its access started again once ``noc_ready`` is high, and carried out on
+registers at their reset values.
+
 .. list-table::
    :header-rows: 1
 
@@ -122,9 +128,9 @@ Misc node page
 ~~~~~~~~~~~~~~
 
 The misc node device page carries the common head with type 8 and no
-children, and the unit registers below. All are read-only, and writes are
-ignored. Counters wrap. ``DEFAULT_COUNT``, ``RETRY_COUNT``, ``DVM_COUNT``
-and ``DVM_STATUS`` are zero after reset.
+children, and the unit registers below. All are read-only and zero after
+reset, ``DEFAULT_ADDR_LO`` and ``DEFAULT_ADDR_HI`` included, and writes are
+ignored. Counters wrap.
 
 .. list-table::
    :header-rows: 1

@@ -451,6 +451,12 @@ is read once in 32,768 scrub passes. Errors found are handled as in the
 table above, so a stored single-bit error is corrected in storage and counted
 once.
 
+A new ``SCRUB_INTERVAL`` applies to the interval under way. The next pass is
+due once the cycles counted since the last pass reach the new value, at once
+if they already have, so the first pass after the scrubber is turned on is
+due within the new interval. A pass that falls due while a purge or a
+``LOST_RELEASE`` walk runs is made when the walk ends.
+
 Requests that are not served
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -553,7 +559,19 @@ read as zero and ignore writes.
      - RW
      - 0
      - writing 1 to [0] frees every LOST filter way. [0] reads 1 until that
-       is done. The release waits, set by set, like the purge.
+       is done. The release waits, set by set, like the purge. A write of 1
+       while a release or a purge runs queues one release that starts when
+       it ends, and [0] reads 1 until that one is done. Further writes
+       before it starts add nothing. A way marked LOST after the release
+       has passed its set stays LOST.
 
 The sum of the class minimums must not exceed the entry count less one.
-Limits and minimums should change only while the slice is idle.
+Every memory port that the home address map can select must have a read and
+a write limit of at least 1, because a memory request waits until it fits
+under its port's limit.
+
+``CLASS_MIN`` and ``PORT_LIMITp`` may be written while the slice is busy. A
+new value applies to the admission and issue decisions made after the write
+has been answered on APB. Entries already held and memory requests already
+issued are not affected, so a limit lowered below ``PORT_OUTp`` stops new
+requests to that port until the count has fallen under it.

@@ -101,13 +101,13 @@ aligned to 64 bytes, ``AxLOCK`` 0, ``AxCACHE`` 0b0011, ``AxPROT`` 0 and
      - ``RUSER[g]`` sets ``poison[g]``
      - ``WUSER[g]`` is ``poison[g]`` of the beat
 
-``RREADY`` and ``BREADY`` are high from the second cycle after reset, because
-every response has a place reserved. ``AWVALID``, ``WVALID`` and ``ARVALID``
-are held until accepted with their payload unchanged. W beats follow AW order
-and are never interleaved, but a W beat may be presented before its AW has
-been accepted. Responses to different IDs may return in any order, and read
-beats of different IDs may interleave. The second beat of a read burst is the
-one with ``RLAST``.
+``RREADY`` and ``BREADY`` rise in the cycle after ``noc_ready`` and then stay
+high, because every response has a place reserved. ``AWVALID``, ``WVALID``
+and ``ARVALID`` are held until accepted with their payload unchanged. W beats
+follow AW order and are never interleaved, but a W beat may be presented
+before its AW has been accepted. Responses to different IDs may return in any
+order, and read beats of different IDs may interleave. The second beat of a
+read burst is the one with ``RLAST``.
 
 Ordering on one line
 ~~~~~~~~~~~~~~~~~~~~
@@ -231,7 +231,16 @@ With ``T(k) = PA[TOPk]`` for a position below 48 and 0 otherwise, and
      - ``(H ^ {T(2), T(1), T(0)}) mod 6``
 
 Counts 2 and 4 stripe per line, and 3, 5 and 6 per 256 bytes. Writes honour
-byte strobes. Settings should change only while the slice is idle.
+byte strobes.
+
+The map may be written while the slice is busy. A memory request takes its
+target when it is issued and keeps it until it completes, and ``PORT_OUT``
+counts it against that port. A change therefore applies to every memory
+request issued after the write has been answered on APB, a request held back
+by ``PORT_LIMIT`` included. The slice moves no data between memories, and a
+memory port orders two requests to one line only when both reach it.
+Software must therefore give a line another memory port only while the slice
+has no memory request of that line in flight.
 
 A region must name a memory port of the build. The slice still sends the
 ReadNoSnp and WriteNoSnpFull of a region that names another node to that

@@ -8,6 +8,14 @@ offset there that the unit does not implement reads as zero and ignores writes.
 Registers are 32 bits wide and are accessed as whole words, with byte strobes.
 Reserved bits read as zero and ignore writes.
 
+Unit counters that a write clears take the write in place of the events of
+that cycle. An event that reaches such a counter in the cycle of the write is
+dropped with the old count. This holds for the crosspoint counters, the error
+counters of a memory port, ``PROTOCOL_ERRORS`` of a home slice, the injector
+counters and ``INJ_LAST``, ``RETRY_COUNT`` of an I/O bridge and the five
+counters of the I/O home. Note that the error record takes a write and an
+error of one cycle the other way round (Error record below).
+
 .. list-table::
    :header-rows: 1
 
