@@ -184,7 +184,8 @@ The reference model applies each write to a line image in REQ order, and
 every CompData beat is compared with the image when its read was sent (data,
 poison and error), including poison from ``WUSER``, from bad data parity and
 from ``RRESP``. The run checks the error counters and interrupts, a reset in
-mid-traffic and the first accesses after it, and the bound checker
+mid-traffic and the first accesses after it, and ``RREADY`` and ``BREADY``
+low until ``noc_ready`` and high from the cycle after. The bound checker
 ``lse_mem_port_chk`` is active throughout.
 
 .. list-table::
