@@ -149,8 +149,9 @@ with the snoop's ``txn_id``, ``isolated`` clear).
 
 A ``cl_noc_syscoreq`` raised while either direction is not in run is not a
 fault. The cluster stays out of the domain, with its snoops answered by the
-port and ``noc_cl_syscoack`` low, and the entry starts in the first cycle in
-which both directions are in run and ``cl_noc_syscoreq`` is still high.
+port and ``noc_cl_syscoack`` low. The entry then runs as above from the first
+cycle in which both directions are in run with ``cl_noc_syscoreq`` still
+high.
 
 The port answers for a cluster out of the domain as for a cluster that holds
 no line. A cluster must therefore leave the domain holding no line in any
