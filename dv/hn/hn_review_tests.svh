@@ -1,5 +1,5 @@
 // REBUILDS AGAINST RESERVATIONS AND THE PURGE END
-// Included in hn_env. Both tests run on the reduced slice of four sets and one
+// Included in hn_env. The tests run on the reduced slice of four sets and one
 // filter way, where the filter injector's vector words are those of way 0.
 
 task run_review_tests(string name, output bit known);
@@ -7,6 +7,7 @@ task run_review_tests(string name, output bit known);
   case (name)
     "reserved_victim_pending": test_reserved_victim_pending();
     "purge_passed_pending": test_purge_passed_pending();
+    "purge_passed_broadcast": test_purge_passed_broadcast();
     default: known = 0;
   endcase
 endtask
@@ -323,4 +324,124 @@ task test_purge_passed_pending();
                    requesters[2].poison[c]));
   issue_wait(3, REQ_READ_SHARED, c);
   hn_report::check(requesters[3].poison[c] == '1, "C not poisoned on a later read");
+endtask
+
+// READ FIRST ON A PENDING WAY AFTER THE WALK
+// As above, but the read of C is sent as soon as the walk has made C's way
+// pending, while the maintenance entry still rebuilds A and B waits in the
+// rebuild register. The read then reaches C's pending way before any rebuild
+// of C, and cluster 3 answers its broadcast late. Cluster 0 owned C dirty, so
+// C must be delivered poisoned, and the purge may not end before the read.
+localparam int unsigned LateBroadcastAnswer = 1500;
+
+task test_purge_passed_broadcast();
+  line_addr_t used[$];
+  line_addr_t a;
+  line_addr_t b;
+  line_addr_t c;
+  line_addr_t a_other;
+  line_addr_t b_other;
+  logic [31:0] doubles;
+  logic [31:0] count;
+  longint unsigned start;
+  longint unsigned snooped;
+  longint unsigned read_sent;
+  longint unsigned broadcast;
+  longint unsigned answered;
+  longint unsigned acked;
+  longint unsigned ended = 0;
+
+  hn_report::check(clusters == 4 && sf_ways == 1,
+                   "purge_passed_broadcast runs on the reduced slice of one filter way");
+  a = reduced_line(2'd0, used);
+  used.push_back(a);
+  b = reduced_line(2'd1, used);
+  used.push_back(b);
+  c = reduced_line(2'd2, used);
+  used.push_back(c);
+  a_other = reduced_line(2'd0, used);
+  b_other = reduced_line(2'd1, used);
+  cfg_write(12'h090, 32'h0);
+  clear_record();
+  foreach (used[i]) begin
+    make_dirty(0, used[i]);
+    hn_report::check(requesters[0].state_of(used[i]) == ST_UD, "setup: line not UD at cluster 0");
+  end
+  wait_idle();
+  run(50);
+
+  // A taken by the maintenance entry, B kept for the next rebuild
+  start_log();
+  cfg_read(InjDoubleCount, doubles);
+  snoop_delay(0, IsolatedAnswer);
+  vector_doubles_on();
+  requesters[1].issue(REQ_READ_SHARED, a_other, '0);
+  wait_maint_snoop(1, a, 0, 300, snooped);
+  hn_report::check(snooped != 0, "setup: no rebuild of A by the maintenance entry");
+  requesters[1].issue(REQ_READ_SHARED, b_other, '0);
+  run(20);
+
+  // the walk makes C pending, and the read of C follows at once
+  isolate(0);
+  foreach (used[i]) ref_model.set_value(used[i], '0, '1);
+  start = hn_report::cycle;
+  run(InjectWindow);
+  vector_doubles_off();
+  cfg_read(InjDoubleCount, count);
+  hn_report::check(count >= doubles + 3, $sformatf("%0d vector doubles injected, 3 or more needed",
+                                                   count - doubles));
+  expect_vector_double("A, B and C");
+  hn_report::check(vif.hn_cp_purge_busy[0] === 1'b1, "setup: no purge running for cluster 0");
+
+  // Cluster 3 answers snoops in arrival order, so the delay is lifted once
+  // it has the broadcast of C, and only that snoop waits.
+  snoop_delay(3, LateBroadcastAnswer);
+  requesters[2].issue(REQ_READ_SHARED, c, '0);
+  read_sent = hn_report::cycle;
+  wait_until_snooped(3, c, read_sent, 500);
+  snoop_delay(3, 0);
+  broadcast = entry_snoop(1, c, read_sent);
+  hn_report::check(broadcast != 0 && maint_snoop(1, c, start) == 0,
+                   "setup: the read of C did not reach C's pending way before its rebuild");
+  hn_report::check(maint_snoop(1, b, start) == 0 || maint_snoop(1, b, start) > broadcast,
+                   "setup: B's rebuild started before the read of C met its pending way");
+
+  // the read of C waits for cluster 3 while A and B are rebuilt
+  request_timeout = ReviewBound;
+  acked = 0;
+  while (acked == 0 && hn_report::cycle - read_sent < LateBroadcastAnswer + 2000) begin
+    if (ended == 0 && vif.hn_cp_purge_busy[0] === 1'b0) ended = hn_report::cycle;
+    acked = first_event(0, 1, requesters[2].id, int'(RSP_COMP_ACK), read_sent);
+    if (acked == 0) tick();
+  end
+  wait_line(2, c, 1);
+  hn_report::check(acked != 0, "no CompAck of the read of C");
+  answered = snoop_answer_in(3, broadcast);
+  hn_report::check(answered != 0, "cluster 3 never answered the broadcast of C");
+  hn_report::check(requesters[2].poison[c] == '1, $sformatf(
+                   "C delivered with poison %02h, expected every granule poisoned",
+                   requesters[2].poison[c]));
+  hn_report::check(ended == 0 || ended >= acked, $sformatf(
+                   "purge ended %0d cycles after the isolation, before the read of C completed",
+                   ended - start));
+  if (ended == 0) purge_end(0, ReviewBound, ended);
+  hn_report::check(ended != 0, "purge still busy after the read of C");
+  wait_line(1, a_other, 1000);
+  wait_line(1, b_other, 1000);
+  hn_report::check(memory_write_of(a, start, MaintTxn) != 0 &&
+                   memory_write_of(b, start, MaintTxn) != 0,
+                   "A and B not rebuilt poisoned by the maintenance entry");
+  for (int r = 0; r < clusters; r++)
+    hn_report::check(maint_snoop(r, c, start) == 0, $sformatf(
+                     "C rebuilt by the maintenance entry after the read had served it (%s)",
+                     requesters[r].name));
+  hn_report::note($sformatf(
+                  "broadcast of C answered %0d cycles and the purge ended %0d cycles after the isolation",
+                  answered - start, ended - start));
+  snoop_delay(0, 0);
+  request_timeout = 20000;
+
+  // a later read of C
+  issue_wait(1, REQ_READ_SHARED, c);
+  hn_report::check(requesters[1].poison[c] == '1, "C not poisoned on a later read");
 endtask

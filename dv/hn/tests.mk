@@ -43,7 +43,7 @@ HNV_ALL := $(HNV_PASS) $(HNV_MORE)
 
 # rebuilds against a victim reservation and the purge end, on a slice of one
 # filter way, where the filter injector's vector words are way 0's
-HNV_REVIEW := reserved_victim_pending purge_passed_pending
+HNV_REVIEW := reserved_victim_pending purge_passed_pending purge_passed_broadcast
 HNV_REVIEW_PARAMS := -G Sets=4 -G Ways=1 -G VbEntries=2 -G AtomOperands=1
 HNV_LARGE := random
 
