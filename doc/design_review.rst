@@ -335,13 +335,15 @@ synthesis runs, and rows 28 and 30 are still partly open.
        rebuilt, and the walk's lookup hands the line to the rebuild once the
        register is free. The fifth walk's hold no longer applies to the
        maintenance entry, which it had kept from a rebuild that a started
-       request of the held set waited for. Still open: a request that
-       reaches a pending way first after the walk has passed its set keeps
-       the purge only through its own line, so the purge can still end
-       between its broadcast answers and the pass that serves it when the
-       line waiting for a rebuild is another one.
-     - ``purge_passed_pending`` (``make test-hn``, slice of four sets and
-       one way)
+       request of the held set waited for. We also predicted that a read
+       reaching a pending way first, with another line waiting for a
+       rebuild, could see the purge end between its broadcast answers and
+       the pass that serves it. Its test showed no fault, and the slice
+       needs no change. The walk finds the read's set busy while the read
+       is active and while the way is pending, so the purge ends only after
+       the read retires.
+     - ``purge_passed_pending`` and ``purge_passed_broadcast`` (``make
+       test-hn``, slice of four sets and one way)
    * - 28
      - In ``random`` on a slice of four sets of one way, two requests wait
        over 20,000 cycles, because a reserved line leaves the filter and

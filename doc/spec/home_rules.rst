@@ -172,6 +172,6 @@ cases:
   pending since the snoop was sent, because the owner the way showed is no
   longer known.
 
-A purge does not end while a request that reached a pending way first is
-still waiting for the answers to its broadcast, as it does not while the
-maintenance entry's rebuild is waiting or running.
+A purge does not end before a request that reached a pending way first has
+completed, as it does not while the maintenance entry's rebuild is waiting or
+running.

@@ -315,7 +315,10 @@ pending way in either case (home rules, Lost vector words).
 If no dirty data came back while a cluster is isolated and its purge has not
 ended, that cluster may have owned the line, so the line is served as for an
 isolated owner (Isolation above). The isolation and the purge are taken as
-they stand at the pass that serves the request.
+they stand at the pass that serves the request. The purge cannot have ended
+by then, because a set with an active request or a rebuild-pending way is
+walked again, and a way that becomes pending after the walk has passed its set
+no longer names the purged cluster.
 
 A CopyBack is accepted. Any other pass that finds its line pending assumes
 that every cluster may hold it, so a ReadShared completed on that pass is
