@@ -101,8 +101,16 @@ task test_victim_release_alloc();
     victim_release_trial(offset, delta);
     deltas.push_back(delta);
   end
-  lowest  = deltas.min()[0];
-  highest = deltas.max()[0];
+
+  // Reduce by hand: Verilator's queue min() and max() compare the stored
+  // words unsigned, so -1 would rank above every positive offset.
+  lowest  = deltas[0];
+  highest = deltas[0];
+  foreach (deltas[i]) begin
+    if (deltas[i] < lowest) lowest = deltas[i];
+    if (deltas[i] > highest) highest = deltas[i];
+  end
+
   hn_report::note($sformatf("the write entered %0d to %0d cycles after the early snoop answer",
                             lowest, highest));
   hn_report::check(lowest <= -4 && highest >= 8, $sformatf(
