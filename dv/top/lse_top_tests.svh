@@ -912,7 +912,9 @@ task automatic test_retry_leave();
   end
   lse_report::check(left, "cluster 0 never waited for a grant while its class was full");
   if (!left) return;
-  wait_idle_except(0, 2000 + 50);
+
+  // The others' allowance grows with their number, 2,050 cycles for three.
+  wait_idle_except(0, (2000 + 50) * (Clusters - 1) / 3);
   lse_report::info($sformatf("others finished %0d cycles after the reset", dv_cycle - reset_at));
 
   // no entry or grant left behind for the departed requester

@@ -54,7 +54,7 @@ TOP_TESTS_PASSING += cov_nsd_owner cov_clean_copyback sf_set_pressure
 
 # Tests that apply to the large build and pass there in the simulator. The
 # test plan gives the reason for each passing test left out.
-TOP_TESTS_LARGE := $(filter-out throughput retry_leave,$(TOP_TESTS_PASSING))
+TOP_TESTS_LARGE := $(filter-out throughput,$(TOP_TESTS_PASSING))
 
 .PHONY: test-top test-top-all test-dv-env test-dv-env-all dv-env-sim dv-env-verilator \
   test-top-coverage test-top-times
