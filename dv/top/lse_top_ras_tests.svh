@@ -567,6 +567,121 @@ task automatic iso_recovery(bit hold_credits);
   end
 endtask
 
+// CLUSTER RESET WITH THE LINK UP
+// Cluster 1 is reset alone in the middle of its own random traffic, with its
+// link in run, in the domain and requests open, which is a link fault. Its
+// link request is presented in the first cycle after the reset and must get
+// no credit or ack until the isolation is cleared. The others keep running.
+task automatic test_cluster_reset_fault();
+  localparam int Leaving = 1;
+  logic [31:0] value;
+  longint unsigned released = 0;
+  longint unsigned deadline;
+  bit request_at_release = 0;
+  bit reopened = 0;
+  bit watched = 0;
+  int unsigned dropped;
+  int unsigned others_open = 0;
+  int unsigned others_done;
+  int unsigned issued = 0;
+  int unsigned finished = 0;
+  fabric_reset();
+  bring_up();
+  shared_pool(32);
+  for (int i = 0; i < Clusters; i++) begin
+    automatic int index = i;
+    fork
+      cluster[index].run_random(100000);
+    join_none
+  end
+  repeat (1500) @(posedge clk);
+
+  // pins from the end of the reset until 300 cycles later
+  fork
+    begin
+      while (cl_noc_rst_n[Leaving] !== 1'b0) @(posedge clk);
+      while (cl_noc_rst_n[Leaving] !== 1'b1) @(posedge clk);
+      released = dv_cycle;
+      request_at_release = cl_noc_up_active_req[Leaving] === 1'b1;
+      repeat (300) begin
+        if (noc_cl_up_active_ack[Leaving] !== 1'b0 || noc_cl_req_crd[Leaving] !== 1'b0 ||
+            noc_cl_rsp_crd[Leaving] !== 1'b0 || noc_cl_dat_crd[Leaving] !== 1'b0)
+          reopened = 1;
+        @(posedge clk);
+      end
+      watched = 1;
+    end
+  join_none
+
+  // reset with requests open, and a link request at once
+  cluster[Leaving].stop = 1;
+  dropped = cluster[Leaving].outstanding();
+  foreach (cluster[Leaving].txns[k]) allow_poison(cluster[Leaving].txns[k].line);
+  for (int i = 0; i < Clusters; i++) if (i != Leaving) others_open += cluster[i].outstanding();
+  others_done = others_finished(Leaving);
+  cluster[Leaving].reset_alone(20);
+  cluster[Leaving].up_req   = 1;
+  cluster[Leaving].up_state = LINK_ACTIVATE;
+  while (!watched) @(posedge clk);
+  cluster[Leaving].up_req   = 0;
+  cluster[Leaving].up_state = LINK_STOP;
+  lse_report::info($sformatf(
+                   "cluster %0d reset ended at cycle %0d with %0d requests open, %0d open elsewhere",
+                   Leaving, released, dropped, others_open));
+  lse_report::check(dropped != 0 && others_open != 0, $sformatf(
+                    "case not made: %0d requests open at cluster %0d, %0d elsewhere", dropped,
+                    Leaving, others_open));
+  lse_report::check(released != 0 && request_at_release, $sformatf(
+                    "cluster %0d link request not presented in the first cycle after its reset",
+                    Leaving));
+  lse_report::check(!reopened, $sformatf(
+                    "cluster %0d got a credit or ack within 300 cycles of a faulting reset",
+                    Leaving));
+  ras_read(cluster_page(Leaving), RegCpIsolation, value);
+  lse_report::check(value[IsoIsolated] && value[IsoCauseLink] && value[IsoResetSeen], $sformatf(
+                    "cluster %0d isolation register %08h after a reset with the link up", Leaving,
+                    value));
+
+  // the others go on, then drain
+  repeat (2000) @(posedge clk);
+  lse_report::check(others_finished(Leaving) > others_done,
+                    "the other clusters completed nothing after the reset");
+  for (int i = 0; i < Clusters; i++) if (i != Leaving) cluster[i].stop = 1;
+  wait_idle_except(Leaving, 20000);
+
+  // clear, and back into the traffic
+  deadline = dv_cycle + 40000;
+  do ras_read(cluster_page(Leaving), RegCpIsolation, value);
+  while (!value[IsoClearAllowed] && dv_cycle < deadline);
+  lse_report::check(value[IsoClearAllowed], $sformatf(
+                    "cluster %0d: isolation register %08h, clear never allowed", Leaving, value));
+  ras_write(cluster_page(Leaving), RegCpIsolation, 32'h8000_0000);
+  ras_read(cluster_page(Leaving), RegCpIsolation, value);
+  lse_report::check(!value[IsoIsolated], $sformatf(
+                    "cluster %0d: isolation register %08h after the clear", Leaving, value));
+  cluster[Leaving].reset_state();
+  cluster[Leaving].link_up();
+  cluster[Leaving].enter_domain();
+  for (int i = 0; i < Clusters; i++) begin
+    automatic int index = i;
+    fork
+      cluster[index].run_random(200);
+    join_none
+  end
+  wait fork;
+
+  // every request but the dropped ones completed
+  for (int i = 0; i < Clusters; i++) begin
+    issued += cluster[i].issued;
+    finished += cluster[i].finished;
+  end
+  lse_report::info($sformatf("%0d requests, %0d completed, %0d dropped by the reset", issued,
+                             finished, dropped));
+  lse_report::check(finished + dropped == issued, $sformatf(
+                    "%0d of %0d requests completed, %0d dropped by the reset", finished, issued,
+                    dropped));
+endtask
+
 // ISOLATION DURING DIRECT CACHE TRANSFER
 // The owner of a line is snooped with a Fwd snoop, sends one or none of the
 // forwarded beats and then goes silent.

@@ -256,6 +256,8 @@ task automatic run_test(string name);
     "retry": test_retry();
     "backpressure": test_backpressure();
     "reset_mid": test_reset_mid();
+    "cluster_reset": test_cluster_reset();
+    "cluster_reset_fault": test_cluster_reset_fault();
     "random_init": test_random_init();
     "snoop_wb_race": test_snoop_wb_race();
     "backinv_race": test_backinv_race();
@@ -698,6 +700,96 @@ task automatic test_reset_mid();
   run_random_all(200);
   check_traffic(Clusters * 50);
 endtask
+
+// CLUSTER RESET IN MID-TRAFFIC
+// Cluster 1 leaves cleanly while the others keep their random traffic going.
+// It drains, flushes, exits the domain and stops its link before its reset,
+// so the reset is no link fault. Its link request and a queued ReadOnce go
+// out at the first chance after the reset.
+task automatic test_cluster_reset();
+  localparam int Leaving = 1;
+  logic [7:0] page = dev_page(cluster_node_id(Build, Leaving));
+  logic [31:0] value;
+  bit slverr;
+  lse_cl_txn first;
+  longint unsigned deadline;
+  longint unsigned released = 0;
+  longint unsigned acked = 0;
+  bit request_at_release = 0;
+  int unsigned others_open = 0;
+  int unsigned others_done;
+  fabric_reset();
+  bring_up();
+  shared_pool(32);
+  for (int i = 0; i < Clusters; i++) begin
+    automatic int index = i;
+    fork
+      cluster[index].run_random(100000);
+    join_none
+  end
+  repeat (1500) @(posedge clk);
+
+  // clean departure
+  cluster[Leaving].stop = 1;
+  deadline = dv_cycle + 20000;
+  while (cluster[Leaving].outstanding() != 0 && dv_cycle < deadline) @(posedge clk);
+  cluster[Leaving].flush();
+  cluster[Leaving].exit_domain();
+  cluster[Leaving].link_down_up();
+  wait_down_stop(Leaving);
+
+  // pins seen at the end of the reset
+  fork
+    begin
+      while (cl_noc_rst_n[Leaving] !== 1'b0) @(posedge clk);
+      while (cl_noc_rst_n[Leaving] !== 1'b1) @(posedge clk);
+      released = dv_cycle;
+      request_at_release = cl_noc_up_active_req[Leaving] === 1'b1;
+      while (noc_cl_up_active_ack[Leaving] !== 1'b1 && dv_cycle < released + 5000)
+        @(posedge clk);
+      if (noc_cl_up_active_ack[Leaving] === 1'b1) acked = dv_cycle;
+    end
+  join_none
+
+  // reset alone, then straight back
+  for (int i = 0; i < Clusters; i++) if (i != Leaving) others_open += cluster[i].outstanding();
+  others_done = others_finished(Leaving);
+  cluster[Leaving].reset_alone(20);
+  first = cluster[Leaving].start(REQ_READ_ONCE, mem_line(5));
+  cluster[Leaving].link_up();
+  cluster[Leaving].enter_domain();
+  cluster[Leaving].wait_done(first);
+  lse_report::info($sformatf(
+                   "cluster %0d reset ended at cycle %0d, ack at %0d, ReadOnce sent at %0d, %0d open elsewhere",
+                   Leaving, released, acked, first.issue, others_open));
+  lse_report::check(others_open != 0, "the other clusters had nothing open at the reset");
+  lse_report::check(others_finished(Leaving) > others_done,
+                    "the other clusters completed nothing during the reset");
+  lse_report::check(released != 0 && request_at_release, $sformatf(
+                    "cluster %0d link request not presented in the first cycle after its reset",
+                    Leaving));
+  lse_report::check(acked != 0 && first.issue == acked, $sformatf(
+                    "ReadOnce sent at cycle %0d, not in the first cycle of run (%0d)", first.issue,
+                    acked));
+  lse_report::check(first.err == RESP_ERR_OK, $sformatf(
+                    "ReadOnce after the cluster reset: %s", first.err.name()));
+  apb.read(page, 'h304, value, slverr);
+  lse_report::check(!slverr && value[0] == 0, $sformatf(
+                    "cluster %0d isolated by a clean reset (%08h)", Leaving, value));
+
+  // back in the traffic, then every cluster drains
+  cluster[Leaving].run_random(200);
+  for (int i = 0; i < Clusters; i++) cluster[i].stop = 1;
+  wait fork;
+  wait_idle();
+  check_traffic(Clusters * 50);
+endtask
+
+function automatic int unsigned others_finished(int skip);
+  int unsigned count = 0;
+  for (int i = 0; i < Clusters; i++) if (i != skip) count += cluster[i].finished;
+  return count;
+endfunction
 
 // RANDOM INITIAL STATE
 // Run with the simulator's two-state random start on the DUT. The checks are

@@ -20,7 +20,8 @@ DV_RUN_SERIAL = $(DV_ENV) TEST_JOBS=1 bash dv/top/run_tests.sh
 # The first five need no home slice.
 TOP_TESTS_BASIC := startup discovery unmapped link domain
 TOP_TESTS_SLICE := coherent sharing evict_wb random retry backpressure reset_mid mem_errors \
-  snoop_wb_race backinv_race retry_leave ce_victim dvm_sync latency throughput
+  snoop_wb_race backinv_race retry_leave ce_victim dvm_sync latency throughput \
+  cluster_reset cluster_reset_fault
 TOP_TESTS := $(TOP_TESTS_BASIC) $(TOP_TESTS_SLICE)
 TOP_TESTS += io_regs io_home_cluster io_basic io_random io_dma io_order io_fifo io_cross \
   io_errors io_exclusive io_reset io_large io_retry
