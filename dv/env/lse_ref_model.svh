@@ -376,15 +376,15 @@ class lse_ref_model;
   endfunction
 
   // legal state of a completion for its request
+  // ReadClean and ReadNotSharedDirty never carry a dirty line, and
+  // CleanShared completes with Comp I like the other cleaning requests.
   function bit comp_state_ok(req_op_e op, resp_e resp);
     case (op)
       REQ_READ_SHARED: return resp inside {RESP_UC, RESP_UD_PD, RESP_SC, RESP_SD_PD};
-      REQ_READ_CLEAN: return resp inside {RESP_UC, RESP_SC};
-      REQ_READ_NOT_SHARED_DIRTY: return resp inside {RESP_UC, RESP_UD_PD, RESP_SC};
+      REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY: return resp inside {RESP_UC, RESP_SC};
       REQ_READ_UNIQUE: return resp inside {RESP_UC, RESP_UD_PD};
       REQ_READ_ONCE, REQ_READ_NO_SNP: return resp inside {RESP_UC, RESP_I};
       REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE: return resp == RESP_UC;
-      REQ_CLEAN_SHARED: return resp inside {RESP_I, RESP_SC, RESP_UC};
       default: return resp == RESP_I;
     endcase
   endfunction
