@@ -80,6 +80,7 @@ class lse_cluster_model;
   bit reads_only = 0;
   bit no_ptl = 0;
   bit stop = 0;  // ends run_random early without its completion check
+  bit hold_comp_acks = 0;  // CompAcks wait in the held queue until released
   node_id_t req_tgt_id = '0;
   dv_line_t line_pool[$];
 
@@ -134,6 +135,9 @@ class lse_cluster_model;
   bit line_busy[dv_line_t];
   int unsigned pcrd_grants[int unsigned];
   int unsigned next_txn_id;
+  lse_cl_txn held_ack_txn[$];
+  node_id_t held_ack_home[$];
+  dbid_t held_ack_dbid[$];
 
   // STATISTICS
   int unsigned issued = 0;
@@ -209,6 +213,9 @@ class lse_cluster_model;
     txns.delete();
     line_busy.delete();
     pcrd_grants.delete();
+    held_ack_txn.delete();
+    held_ack_home.delete();
+    held_ack_dbid.delete();
     next_txn_id = 0;
   endfunction
 
@@ -231,7 +238,7 @@ class lse_cluster_model;
 
   function bit idle();
     return txns.size() == 0 && req_q.size() == 0 && rsp_q.size() == 0 && dat_q.size() == 0 &&
-        snp_in.size() == 0;
+        snp_in.size() == 0 && held_ack_txn.size() == 0;
   endfunction
 
   // FLIT BUILDERS
@@ -343,8 +350,23 @@ class lse_cluster_model;
   endfunction
 
   function void send_comp_ack(lse_cl_txn txn, node_id_t home, dbid_t dbid);
+    if (hold_comp_acks) begin
+      held_ack_txn.push_back(txn);
+      held_ack_home.push_back(home);
+      held_ack_dbid.push_back(dbid);
+      return;
+    end
     rsp_q.push_back(make_rsp(RSP_COMP_ACK, home, dbid));
     ref_model.comp_ack_sent(index, txn.txn_id);
+  endfunction
+
+  // oldest held CompAcks first
+  function void release_comp_acks(int unsigned count);
+    for (int unsigned i = 0; i < count && held_ack_txn.size() != 0; i++) begin
+      lse_cl_txn txn = held_ack_txn.pop_front();
+      rsp_q.push_back(make_rsp(RSP_COMP_ACK, held_ack_home.pop_front(), held_ack_dbid.pop_front()));
+      ref_model.comp_ack_sent(index, txn.txn_id);
+    end
   endfunction
 
   // RESPONSES
@@ -1195,7 +1217,7 @@ class lse_cluster_model;
     int unsigned grants_held = 0;
     foreach (pcrd_grants[k]) grants_held += pcrd_grants[k];
     return rsp_in.size() == 0 && dat_in.size() == 0 && snp_in.size() == 0 && rsp_q.size() == 0 &&
-        dat_q.size() == 0 && grants_held == 0;
+        dat_q.size() == 0 && grants_held == 0 && held_ack_txn.size() == 0;
   endfunction
 
   function void note_owed();

@@ -293,6 +293,9 @@ task automatic run_test(string name);
     "atom_lost": test_atom_lost();
     "atom_cancel": test_atom_cancel();
     "sf_set_pressure": test_sf_set_pressure();
+    "grant_order": test_grant_order();
+    "class_min": test_class_min();
+    "plru_victim": test_plru_victim();
     default: begin
       bit found;
       run_io_test(name, found);

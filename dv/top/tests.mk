@@ -34,6 +34,7 @@ TOP_TESTS += atom_unmapped atom_lost atom_cancel iso_rebuild
 TOP_TESTS += cov_per_write_errors
 TOP_TESTS += cov_clean_copyback cov_nsd_owner
 TOP_TESTS += sf_set_pressure
+TOP_TESTS += grant_order class_min plru_victim
 
 # Tests expected to pass now. A test joins this list once it passes and stays.
 TOP_TESTS_PASSING := startup unmapped link domain dvm_sync coherent sharing evict_wb retry \
@@ -51,6 +52,7 @@ TOP_TESTS_PASSING += atom_counters atom_cas_lock atom_store atom_load atom_swap 
 TOP_TESTS_PASSING += atom_unmapped atom_lost atom_cancel iso_rebuild cov_snoops cov_mem_write_errors
 TOP_TESTS_PASSING += cov_per_write_errors
 TOP_TESTS_PASSING += cov_nsd_owner cov_clean_copyback sf_set_pressure
+TOP_TESTS_PASSING += grant_order plru_victim
 
 # Tests that apply to the large build and pass there in the simulator. The
 # test plan gives the reason for each passing test left out.
