@@ -47,6 +47,14 @@ both builds, and 1 in a tracker of fewer than 16 entries), so
 retried requesters oldest first, and a requester owed several grants goes
 back to the end of the queue after each one.
 
+The entries of a class's reserved minimum (``CLASS_MIN``) are kept from the
+other classes, but they are reached through the grants. Entries held back
+for owed grants count against every class, so a request of a class below
+its minimum can get RetryAck while entries are free. The next grant then
+goes to a class below its minimum that has waiters, so such a request is
+retried at most once and admitted on its resend, and the class reaches its
+minimum while the other classes keep every entry they hold.
+
 Completions
 ~~~~~~~~~~~
 
