@@ -53,7 +53,7 @@ TOP_TESTS_PASSING += atom_counters atom_cas_lock atom_store atom_load atom_swap 
 TOP_TESTS_PASSING += atom_unmapped atom_lost atom_cancel iso_rebuild cov_snoops cov_mem_write_errors
 TOP_TESTS_PASSING += cov_per_write_errors
 TOP_TESTS_PASSING += cov_nsd_owner cov_clean_copyback sf_set_pressure
-TOP_TESTS_PASSING += grant_order plru_victim
+TOP_TESTS_PASSING += grant_order plru_victim class_min cluster_reset cluster_reset_fault
 
 # Tests that apply to the large build and pass there in the simulator. The
 # test plan gives the reason for each passing test left out.
