@@ -692,14 +692,29 @@ register files get the blockage.
 Results
 ^^^^^^^
 
-Each row names the commit of the RTL it was laid out from. The RTL of the
-crosspoints, the cluster port, the memory port, the I/O home and the misc
-node is the same at every commit named. The crosspoints and the I/O home
-are unchanged since, while the cluster port, the memory port and the misc
-node have changed as the synthesis results describe. The I/O bridge is laid
-out from the commit that registers the line check of its issue heads, and
-its RTL has changed since (``c98465a``). The slice's RTL has changed since
-``5d2ba7d``.
+Each row names the commit of the RTL it was laid out from. Every block but
+the slice was laid out again from ``93d99c4``. The RTL had changed in these
+ways since the earlier layouts:
+
+- The cluster port was split into its request path, its control and its
+  upstream side (``lse_cp_req_path``, ``lse_cp_control`` and
+  ``lse_cp_upstream``), and the write side of the memory port into
+  ``lse_mem_wr_data`` and ``lse_mem_wr_rsp``. Their behaviour was kept.
+- The misc node poisons the data it returns for an atomic at an unmapped
+  address.
+- The splitter of the I/O bridge hands on the first and last byte of each
+  run, and its allocator takes the request size from its stage registers
+  (``c98465a``).
+- The crosspoints lost an internal output that nothing read. The I/O home
+  and the common library changed only in comments and formatting, apart from
+  two unused package constants. These blocks were laid out again as well, so
+  that every row but the slice's comes from one tree, with the macro step
+  and with the synthesis stages in the check.
+
+Every block laid out again met setup and hold at both corners, with no
+router DRC violation and no unrouted net, and every routed netlist was
+proved equal to its RTL. Both crosspoints came out with the same cells,
+area and slacks as in their earlier layouts.
 
 .. list-table::
    :header-rows: 1
@@ -718,7 +733,7 @@ its RTL has changed since (``c98465a``). The slice's RTL has changed since
      - equivalence (``make equiv-pnr-<block>``)
    * - ``lse_xp_middle``
      - full
-     - ``5d2ba7d``
+     - ``93d99c4``
      - 106,546
      - 14,702.4
      - 1,366.5
@@ -730,7 +745,7 @@ its RTL has changed since (``c98465a``). The slice's RTL has changed since
      - equivalent
    * - ``lse_xp_corner``
      - full
-     - ``36525e0``
+     - ``93d99c4``
      - 132,647
      - 18,148.8
      - 1,247.1
@@ -742,13 +757,13 @@ its RTL has changed since (``c98465a``). The slice's RTL has changed since
      - equivalent
    * - ``lse_cluster_port_small``
      - full
-     - ``469a82e``
-     - 94,158
-     - 13,517.6
-     - 1,102.9
-     - 1,655.6
-     - 14.6
-     - 14.2
+     - ``93d99c4``
+     - 93,700
+     - 13,496.4
+     - 1,087.2
+     - 1,680.7
+     - 11.0
+     - 11.2
      - 0
      - 0
      - equivalent
@@ -766,66 +781,116 @@ its RTL has changed since (``c98465a``). The slice's RTL has changed since
      - not proved (see below)
    * - ``lse_mem_port``
      - full
-     - ``48bd5a1``
-     - 80,029
-     - 12,888.5
-     - 1,029.9
-     - 1,601.0
-     - 6.8
-     - 10.5
+     - ``93d99c4``
+     - 80,642
+     - 12,920.2
+     - 984.1
+     - 1,566.4
+     - 6.6
+     - 11.1
      - 0
      - 0
      - equivalent
    * - ``lse_io_bridge_small``
      - full
-     - ``d633743``
-     - 155,427
-     - 23,152.1
-     - 1,144.1
-     - 1,780.6
-     - 10.0
-     - 12.1
+     - ``93d99c4``
+     - 154,125
+     - 23,174.7
+     - 1,237.3
+     - 1,790.7
+     - 15.1
+     - 13.9
      - 0
      - 0
      - equivalent
    * - ``lse_io_home``
      - full
-     - ``5d2ba7d``
-     - 40,219
-     - 5,922.4
-     - 1,010.0
-     - 1,132.1
-     - 15.4
-     - 12.2
+     - ``93d99c4``
+     - 39,761
+     - 5,886.5
+     - 969.5
+     - 1,113.0
+     - 12.7
+     - 8.5
      - 0
      - 0
      - equivalent
    * - ``lse_misc_node_small``
      - full
-     - ``5d2ba7d``
-     - 7,627
-     - 1,044.5
-     - 1,537.5
-     - 1,846.0
-     - 8.8
-     - 11.9
+     - ``93d99c4``
+     - 7,583
+     - 1,044.4
+     - 1,533.1
+     - 1,854.9
+     - 8.0
+     - 12.3
      - 0
      - 0
      - equivalent
 
 The cells are the flow's count of standard cells in the routed design, and
 the area is that of the cells and macros. Slack is the worst over every path
-group, ports included. The rows at ``5d2ba7d`` were laid out before the
-macro pins were moved off the tracks, and their checks ran without the
-synthesis stages.
+group, ports included. The slice's row was laid out before the macro pins
+were moved off the tracks, and its check ran without the synthesis stages.
 
-Hold repair added 1,705 buffers in the corner crosspoint, 1,097 in the
-cluster port, 2,297 in the memory port and 2,544 in the I/O bridge. In the
-runs at ``5d2ba7d`` it added 53 in the misc node, 832 in the I/O home, 942
-in the middle crosspoint and 1,007 in the slice. On two threads of a machine
-shared with other runs the corner crosspoint took 1,458 s and 2.2 GB, the cluster port
-896 s and 1.6 GB, the memory port 384 s and 1.3 GB, the I/O bridge 1,060 s
-and 2.5 GB, and the slice 7,032 s and 4.1 GB.
+The run times below are wall times on two threads of a machine shared with
+other runs. Layout is the flow from floorplan to the finished design, and its
+memory is the peak of the flow. Hold repair runs after the clock tree and
+again after global routing, and the table gives the buffers of each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - synthesis (s)
+     - layout (s)
+     - layout memory (GB)
+     - equivalence (s)
+     - hold buffers (clock tree, global route)
+   * - ``lse_xp_middle``
+     - 27
+     - 446
+     - 1.8
+     - 90
+     - 942, 1,259
+   * - ``lse_xp_corner``
+     - 34
+     - 536
+     - 2.2
+     - 113
+     - 105, 1,600
+   * - ``lse_cluster_port_small``
+     - 53
+     - 609
+     - 1.6
+     - 256
+     - 5, 869
+   * - ``lse_mem_port``
+     - 32
+     - 471
+     - 1.3
+     - 121
+     - 1,551, 904
+   * - ``lse_io_bridge_small``
+     - 71
+     - 844
+     - 2.5
+     - 284
+     - 1,157, 1,954
+   * - ``lse_io_home``
+     - 15
+     - 231
+     - 0.8
+     - 52
+     - 251, 526
+   * - ``lse_misc_node_small``
+     - 3
+     - 111
+     - 0.4
+     - 17
+     - 56, 86
+
+The slice at ``5d2ba7d`` took 7,032 s and 4.1 GB, with 1,007 hold buffers.
 An earlier run of the middle crosspoint, with a virtual port clock, missed
 port hold by 82.9 ps at the slow corner and 203.3 ps at the fast one after
 over 20,000 hold buffers.
@@ -839,11 +904,9 @@ taps, fillers and decaps ignored. The synthesis run that made the netlist
 also writes its inner stages, and the check takes them as hints. A stage
 names the macros without defining them, and the checker leaves out a stage
 with an undefined module, so each stage gets the box stubs of the reference.
-With the stages, the checks took 4 minutes (corner crosspoint, I/O bridge),
-6 minutes (cluster port) and 2 minutes (memory port) on two threads. An
-earlier run of the memory port, whose stages were left out for want of the
-stubs, took 9 minutes. The checks at ``5d2ba7d`` ran without stages, and the
-cluster port's and the slice's stopped unfinished.
+The equivalence times in the table above include writing the reference.
+Without the stages, the earlier checks of the cluster port and the slice
+stopped unfinished, and that of the memory port took 9 minutes.
 
 The routed slice is not proved. The checker refuses the slice's stages as
 too large, and without them it found no answer within its 1,800 s budget,
@@ -852,15 +915,11 @@ cells, not laid out). The slice therefore needs a check unit by unit, and a
 layout whose routed netlist keeps the slice's units as modules, which the
 flow does not yet give.
 
-Not laid out, or not closed:
+Not laid out again:
 
-- ``lse_hn_slice_reduced`` was not laid out again on the RTL with the slice
-  timing changes. A run took 7,032 s, more than was left of this round, so
-  its row is that of ``5d2ba7d``, and its routed netlist is not proved.
-- The I/O bridge at ``c98465a`` and the rows at ``5d2ba7d`` were not laid
-  out again with the macro step and the stages.
-- The cluster port, the memory port and the misc node were not laid out
-  again after their RTL changed.
+- ``lse_hn_slice_reduced``, because its RTL was still being changed while
+  these runs were made. Its row is that of ``5d2ba7d``, its RTL has changed
+  since, and its routed netlist is not proved.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
