@@ -422,6 +422,7 @@ module tb_mn;
     bit sync;
     pa_t addr;
     bit retried;
+    bit resent;
     bit accepted_send;
     int unsigned send_seq;
     bit done;
@@ -438,6 +439,7 @@ module tb_mn;
   int unsigned req_seq = 0;
   int unsigned grants_seen[2];
   int unsigned retries_seen[2];
+  int unsigned grants_held[Clusters][2];  // arrived ahead of their RetryAck
 
   function automatic int find_op_by_addr(pa_t addr);
     foreach (ops[i]) if (ops[i].addr == addr) return i;
@@ -562,6 +564,7 @@ module tb_mn;
     flit.allow_retry = 1'b0;
     next_txn = next_txn - 10'd1;
     ops[op].retried = 1'b0;
+    ops[op].resent = 1'b1;
     ops[op].send_seq = req_seq++;
     ops[op].expected = in_domain;
     req_queue.push_back(req_seal(flit));
@@ -569,6 +572,17 @@ module tb_mn;
 
   // RSP PROCESSING FOR DVM
   int unsigned rsp_scan = 0;
+
+  // first sends of a cluster and type with neither RetryAck nor Comp yet
+  function automatic int unsigned unanswered_sends(int c, bit sync);
+    int unsigned count = 0;
+    foreach (ops[i]) begin
+      if (ops[i].cluster == c && ops[i].sync == sync && !ops[i].done && !ops[i].retried
+          && !ops[i].resent)
+        count++;
+    end
+    return count;
+  endfunction
 
   task automatic dvm_rsp_scan();
     while (rsp_scan < seen_rsp.size()) begin
@@ -586,6 +600,10 @@ module tb_mn;
             check(flit.pcrd_type == pcrd_type_t'(ops[op].sync), "RetryAck credit type");
             ops[op].retried = 1'b1;
             retries_seen[ops[op].sync]++;
+            if (grants_held[c][ops[op].sync] != 0) begin
+              grants_held[c][ops[op].sync]--;
+              resend_dvm(op);
+            end
           end
         end
         RSP_PCRD_GRANT: begin
@@ -597,8 +615,15 @@ module tb_mn;
                 && pcrd_type_t'(ops[i].sync) == flit.pcrd_type)
               oldest = i;
           end
-          check(oldest >= 0, "PCrdGrant to a retried requester");
-          if (oldest >= 0) resend_dvm(oldest);
+          // A grant may overtake its RetryAck, so it is kept for the next
+          // RetryAck of that cluster and type.
+          if (oldest >= 0) begin
+            resend_dvm(oldest);
+          end else begin
+            check(unanswered_sends(c, flit.pcrd_type[0]) > grants_held[c][flit.pcrd_type[0]],
+                  "PCrdGrant to a requester with an unanswered DVMOp");
+            grants_held[c][flit.pcrd_type[0]]++;
+          end
         end
         RSP_COMP: begin
           op = find_op_by_txn(flit.tgt_id, flit.txn_id);
@@ -1022,6 +1047,11 @@ module tb_mn;
       end
     end
     foreach (ops[i]) check(ops[i].comps == 1, "one Comp per DVMOp");
+    foreach (grants_held[c, k]) begin
+      check(grants_held[c][k] == 0, $sformatf("PCrdGrant of type %0d to cluster %0d never used",
+                                              k, c));
+      grants_held[c][k] = 0;
+    end
     // Entry occupancy seen from outside: first snoop to Comp.
     foreach (ops[i]) begin
       int overlap = 0;
