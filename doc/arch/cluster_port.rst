@@ -272,6 +272,11 @@ of the common library active.
    * - domain_exit
      - proxy answers out of the domain, SYSCOACK held with snoops in flight,
        snoops during the exit answered by the port
+   * - domain_rule
+     - each line-moving request sent out of the domain, and a CopyBack after
+       an orderly exit, served and recorded uncontainable with its address and
+       opcode, the snoop of the line answered by the port. Requests allowed
+       out of the domain, and the same requests in it, record nothing
    * - link_cycle
      - up deactivation in mid-traffic, reactivation, down deactivation with
        one LCrdReturn per credit, fresh credits

@@ -162,13 +162,23 @@ Its other requests (ReadOnce, ReadNoSnp, the write-unique and WriteNoSnp
 requests, cache maintenance, stash requests, atomics and DVMOp) are served
 as in the domain.
 
-The port does not check the domain state of a request. A cluster that breaks
-the rule above is served as usual and recorded as a holder, but the first
-snoop of the line is answered SnpResp_I by its port, so the home drops it as
-a holder while the cluster keeps its copy, which is no longer coherent. Dirty
-data in that copy is lost, because the home serves the line from the system
-cache or memory and discards a later CopyBack from a cluster that its filter
-no longer shows. No error is recorded.
+A request that breaks this rule is still served, and the home records the
+cluster as a holder. The first snoop of the line is then answered SnpResp_I
+by the port, so the home drops the cluster as a holder while the cluster
+keeps a copy that is no longer coherent. Dirty data in that copy is lost,
+because the home serves the line from the system cache or memory and
+discards a later CopyBack from a cluster that its filter no longer shows.
+
+The port therefore checks the opcode of every request it sends while it does
+not forward snoops to the cluster, which is out of the domain and during the
+exit. One of the opcodes above records an uncontainable error with the
+request's address and opcode (source 3 of the error record). The request is
+sent and served as usual, because an answer from the port would need its own
+completion for every opcode and would not save the data. A request still
+buffered in the port when ``cl_noc_syscoreq`` falls is checked when it
+leaves, and is recorded as well. The port cannot see a line the cluster
+still holds when it leaves the domain, and a request that left the port
+before the exit is not checked.
 
 Limits
 ~~~~~~
@@ -322,6 +332,11 @@ Error record
      - isolation; syndrome bit 0 link fault, 1 request timeout, 2 snoop
        timeout, 3 grant timeout, 4 delivery stall
      - uncorrected, contained
+   * - 3
+     - request that moves a line, sent while snoops are not forwarded
+       (Coherency domain). The address is recorded, and syndrome [5:0] holds
+       the opcode
+     - uncontainable
 
 Registers
 ~~~~~~~~~

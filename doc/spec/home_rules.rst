@@ -133,9 +133,12 @@ Isolation and domain exit
 -------------------------
 
 A cluster outside the domain is answered by its port. After an orderly exit
-every snoop gets SnpResp_I. After isolation every snoop gets SnpResp_I with the
-isolated flag, owed CompAcks are sent, owed write data is sent with every
-granule poisoned, and every PCrdGrant not used is returned with PCrdReturn.
+every snoop gets SnpResp_I. A request that gives the cluster a line or takes
+one from it is still served out of the domain, and its port records an
+uncontainable error (cluster port specification, Coherency domain). After
+isolation every snoop gets SnpResp_I with the isolated flag, owed CompAcks are
+sent, owed write data is sent with every granule poisoned, and every PCrdGrant
+not used is returned with PCrdReturn.
 
 * A line that the filter shows the isolated cluster holding unique or as dirty
   owner is delivered poisoned and stays poisoned in the system cache until it

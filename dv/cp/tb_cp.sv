@@ -1292,6 +1292,103 @@ module tb;
     common_end_checks();
   endtask
 
+  // TEST: LINE-MOVING REQUESTS OUT OF THE DOMAIN
+  task automatic expect_domain_record(req_op_e opcode, pa_t addr);
+    logic [31:0] status;
+    logic [31:0] address;
+    logic [31:0] syndrome;
+    cfg_read(12'h080, status);
+    cfg_read(12'h084, address);
+    cfg_read(12'h08c, syndrome);
+    check(status[0] && status[2] && status[5:4] == 2'(ERR_UNCONTAINABLE), $sformatf(
+          "%s out of the domain: uncontainable record with address, status %08x", opcode.name(),
+          status));
+    check(address == addr[31:0], $sformatf("%s out of the domain: address %08x, expected %08x",
+                                           opcode.name(), address, addr[31:0]));
+    check(syndrome[23:16] == 8'd3 && syndrome[15:0] == 16'(opcode), $sformatf(
+          "%s out of the domain: syndrome %08x, expected source 3 and the opcode", opcode.name(),
+          syndrome));
+    cfg_write(12'h080, 32'h1);
+  endtask
+
+  task automatic expect_no_record(string what);
+    logic [31:0] status;
+    cfg_read(12'h080, status);
+    check(!status[0], $sformatf("%s: no error record, status %08x", what, status));
+  endtask
+
+  task automatic test_domain_rule();
+    pa_t line;
+    test_name = "domain_rule";
+    reset_all(1);
+
+    // requests allowed out of the domain
+    send_request(REQ_READ_ONCE, 48'h12_0000);
+    send_request(REQ_WRITE_NO_SNP_FULL, 48'h12_0040);
+    send_request(REQ_CLEAN_INVALID, 48'h12_0080);
+    send_request(REQ_WRITE_UNIQUE_FULL, 48'h12_00c0);
+    `WAIT_FOR(cl_completed == 4, 400, "allowed requests complete out of the domain")
+    expect_no_record("allowed requests out of the domain");
+    check(!cp_misc_irq.critical, "no critical interrupt for allowed requests");
+
+    // A ReadUnique out of the domain is served, and the snoop that takes the
+    // line from the cluster is answered by the port, so a store to the copy
+    // would be lost.
+    line = 48'h12_3440;
+    send_request(REQ_READ_UNIQUE, line);
+    `WAIT_FOR(cl_completed == 5, 300, "ReadUnique out of the domain served")
+    home_snoop(SNP_UNIQUE, line);
+    `WAIT_FOR(home_snoop_answers == 1, 200, "snoop of the line answered")
+    check(cl_snp_rx.size() == 0 && cl_snoops_seen == 0, "snoop not forwarded out of the domain");
+    check(home_snoops[0].answered && !home_snoops[0].isolated_answer &&
+          home_snoops[0].data_beats == 0, "the port answers SnpResp_I for the cluster");
+    check(cp_misc_irq.critical, "critical interrupt raised");
+    check(!cp_hn_isolate, "the broken rule does not isolate");
+    expect_domain_record(REQ_READ_UNIQUE, line);
+
+    // every other line-moving request
+    begin
+      req_op_e ops[] = '{
+          REQ_READ_SHARED,
+          REQ_READ_CLEAN,
+          REQ_READ_NOT_SHARED_DIRTY,
+          REQ_CLEAN_UNIQUE,
+          REQ_MAKE_UNIQUE,
+          REQ_EVICT,
+          REQ_WRITE_BACK_FULL,
+          REQ_WRITE_BACK_PTL,
+          REQ_WRITE_CLEAN_FULL,
+          REQ_WRITE_EVICT_FULL
+      };
+      foreach (ops[i]) begin
+        line = 48'h13_0000 + 48'(i * 64);
+        send_request(ops[i], line);
+        `WAIT_FOR(cl_completed == 6 + i, 300, $sformatf("%s out of the domain served",
+                                                         ops[i].name()))
+        expect_domain_record(ops[i], line);
+      end
+    end
+
+    // in the domain nothing is recorded
+    enter_domain();
+    send_request(REQ_READ_UNIQUE, 48'h14_0000);
+    send_request(REQ_WRITE_BACK_FULL, 48'h14_0040);
+    send_request(REQ_EVICT, 48'h14_0080);
+    `WAIT_FOR(cl_completed == 18, 400, "requests in the domain complete")
+    expect_no_record("line-moving requests in the domain");
+
+    // after an orderly exit a CopyBack is recorded again
+    @(negedge clk);
+    cl_cp_syscoreq = 1'b0;
+    `WAIT_FOR(!cp_cl_syscoack, 100, "SYSCOACK falls after the exit")
+    line = 48'h15_0000;
+    send_request(REQ_WRITE_BACK_FULL, line);
+    `WAIT_FOR(cl_completed == 19 && home_by_dbid.size() == 0, 300,
+              "CopyBack after the exit served")
+    expect_domain_record(REQ_WRITE_BACK_FULL, line);
+    common_end_checks();
+  endtask
+
   // TEST: LINK DEACTIVATION AND REACTIVATION IN MID-TRAFFIC
   task automatic test_link_cycle();
     test_name = "link_cycle";
@@ -2031,6 +2128,7 @@ module tb;
     test_request_cap();
     test_snoop_full();
     test_domain_exit();
+    test_domain_rule();
     test_link_cycle();
     test_partner_reset();
     test_timeout();

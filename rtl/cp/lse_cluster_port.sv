@@ -470,6 +470,7 @@ module lse_cluster_port
       .down_snp_ready    (down_snp_ready),
       .up_req_pop        (up_req_pop),
       .req_hdr_bad       (req_hdr_bad),
+      .req_opcode        (up_req_head.opcode),
       .req_addr          (up_req_head.addr),
       .up_rsp_pop        (up_rsp_pop),
       .rsp_hdr_bad       (rsp_hdr_bad),

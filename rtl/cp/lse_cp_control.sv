@@ -51,6 +51,7 @@ module lse_cp_control
     // error events
     input  logic                                up_req_pop,
     input  logic                                req_hdr_bad,
+    input  req_op_e                             req_opcode,
     input  pa_t                                 req_addr,
     input  logic                                up_rsp_pop,
     input  logic                                rsp_hdr_bad,
@@ -72,7 +73,7 @@ module lse_cp_control
     input  cfg_rsp_t                            sam_cfg
 );
 
-  localparam int unsigned ErrSources = 3;
+  localparam int unsigned ErrSources = 4;
 
   cp_time_t now_q;
   logic isolated_q;
@@ -171,6 +172,12 @@ module lse_cp_control
   cfg_rsp_t unit_page_cfg;
   err_event_t [ErrSources-1:0] unit_page_err;
   logic [7:0] isolation_status;
+  logic domain_break;
+
+  // The port answers snoops for a cluster it does not forward them to, so a
+  // line the cluster takes or gives back now may lose its dirty data later.
+  // The request is still sent, and the error is recorded.
+  assign domain_break = up_req_pop && !isolated_q && !forwarding && moves_line(req_opcode);
 
   always_comb begin
     unit_page_err = '0;
@@ -188,6 +195,11 @@ module lse_cp_control
     unit_page_err[2].syndrome = 16'({
       stall_expired, grant_expired, snp_expired, req_expired, link_drop
     });
+    unit_page_err[3].valid = domain_break;
+    unit_page_err[3].err_class = ERR_UNCONTAINABLE;
+    unit_page_err[3].addr = req_addr;
+    unit_page_err[3].addr_valid = 1'b1;
+    unit_page_err[3].syndrome = 16'(req_opcode);
   end
 
   assign isolation_status = {

@@ -60,6 +60,14 @@ package lse_cp_pkg;
     return cls;
   endfunction
 
+  // requests that give the cluster a line or take one from it
+  function automatic logic moves_line(req_op_e opcode);
+    return opcode inside {REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY,
+                          REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE, REQ_EVICT,
+                          REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL,
+                          REQ_WRITE_EVICT_FULL};
+  endfunction
+
   function automatic logic is_snoop_forward(snp_op_e opcode);
     return opcode inside {SNP_SHARED_FWD, SNP_CLEAN_FWD, SNP_ONCE_FWD, SNP_NOT_SHARED_DIRTY_FWD,
                           SNP_UNIQUE_FWD};
