@@ -149,6 +149,10 @@ not used is returned with PCrdReturn.
   gets exactly two beats and one completion.
 * A Fwd snoop that the isolated cluster had not started gets SnpResp_I with the
   isolated flag, and the home sends the CompData itself.
+* A line that the isolated cluster owned in a filter way that is LOST cannot
+  be poisoned, because the way no longer holds its address. The line is
+  read with its older value, and the home records an uncontainable error
+  before it serves the line (home slice specification, Array errors).
 
 Free order
 ----------

@@ -179,7 +179,8 @@ cluster, it clears the cluster's presence bit and frees a way that is left
 with no holder. Where the cluster was owner in UC, UD or SD, the line is
 written to memory with zero data and every granule poisoned (WriteNoSnpFull
 with TxnID 63), the cache copy is dropped and the owner is cleared. Lines the
-cluster held in SC only are not touched.
+cluster held in SC only are not touched. A LOST way loses the cluster's bits
+as well and stays LOST (Array errors).
 
 - A set with an active request (awake, sleeping or blocked), or with a
   rebuild-pending way, is skipped and walked again once the walk is over,
@@ -272,6 +273,19 @@ such a set is accepted, because its writer may hold the lost line. A LOST
 way stays until software writes ``LOST_RELEASE``, which frees every LOST way of
 the slice. Software must first make sure that no cluster holds a line that a
 LOST way may have tracked, for instance by cache maintenance in every cluster.
+
+A LOST way keeps its vector word. When that word names an owner in UC, UD or
+SD whose cluster is isolated, the owner's copy may have been the only valid
+one, and the purge cannot poison the line because its address is gone. Every
+lookup that finds such a way records an uncontainable error (source 4,
+``ERR_SYNDROME`` bit 14), so the loss is recorded before a request for the
+lost line is served from the system cache or memory with its older value.
+The purge pass of the set clears the purged cluster from the vector word of
+every LOST way, so the loss is recorded only from the isolation up to that
+pass. Note that a LOST way still names an owner that has written the line
+back since, so the record can also be made for a line that was not lost. A
+LOST way whose vector word has failed as well names no holder, and its loss
+is not recorded.
 
 Filter rebuild
 ~~~~~~~~~~~~~~
@@ -400,6 +414,11 @@ reports at most one error. Every corrected event adds one to
      - uncorrected, contained
      - clear, the address holds the lookup's line
      - as below
+   * - 4
+     - LOST way whose vector word names an isolated owner (Array errors)
+     - uncontainable
+     - clear, the address holds the lookup's line
+     - as below
    * - 5
      - single-bit error in a cache data granule
      - corrected
@@ -431,6 +450,10 @@ adds one to ``PROTOCOL_ERRORS``.
      - the failing word is a filter vector word
    * - 13
      - double-bit error
+   * - 14
+     - a LOST way names an isolated owner (source 4). Bits 13:0 describe a
+       word that failed in the same lookup, and otherwise bits 11:8 hold the
+       LOST way and the other bits are zero
 
 System cache victims
 ~~~~~~~~~~~~~~~~~~~~

@@ -23,6 +23,8 @@ task run_closure_tests(string name, output bit known);
     "broadcast_isolated_atomic_store": test_broadcast_isolated_request(REQ_ATOMIC_STORE);
     "broadcast_isolated_write_partial": test_broadcast_isolated_request(REQ_WRITE_UNIQUE_PTL);
     "broadcast_isolated_write_full": test_broadcast_isolated_request(REQ_WRITE_UNIQUE_FULL);
+    "lost_way_isolated_owner": test_lost_way_isolated(0);
+    "lost_way_owner_isolated_first": test_lost_way_isolated(1);
     default: known = 0;
   endcase
 endtask
@@ -683,6 +685,83 @@ task test_broadcast_isolated_request(req_op_e op);
     if (write) hn_report::note($sformatf("%s line read back with poison %02h", i == 0 ? "owned" : "shared",
                                          requesters[1].poison[lines[i]]));
   end
+  clear_record();
+endtask
+
+// LOST WAY OF AN ISOLATED OWNER
+// Cluster 0 owns a line in UD when the tag word of its filter way takes a
+// double-bit error, so the way is LOST while its vector word still names
+// cluster 0. Either the error is found by a read of another line of the set
+// and cluster 0 is isolated after it, or cluster 0 is isolated first and the
+// read of the line finds the error. The read's broadcast gets no dirty data,
+// and the line's address is gone, so the purge cannot poison it. The store is
+// lost, and it must be recorded uncontainable before the line is served. The
+// read may see the value before the store or poison. Once the purge has
+// passed the set, reads of the set add no record.
+task test_lost_way_isolated(bit isolate_first);
+  line_addr_t line = late_bank0_line();
+  line_addr_t other = line ^ line_addr_t'(1 << 11);  // same filter set, another tag
+  line_data_t old_value;
+  line_poison_t old_poison;
+  logic [31:0] status;
+  logic [31:0] syndrome;
+  hn_report::check(clusters == 4, "lost_way tests run in the small build only");
+  cfg_write(12'h090, 32'h0);
+  clear_record();
+  void'(ref_model.only_value(line, old_value, old_poison));
+  make_dirty(0, line);
+  hn_report::check(requesters[0].state_of(line) == ST_UD, "setup: line not UD at cluster 0");
+  wait_idle();
+  run(50);
+
+  if (!isolate_first) begin
+    flip_stored(1, filter_row(line), TagBit);
+    flip_stored(1, filter_row(line), TagBit + 1);
+    issue_wait(3, REQ_READ_SHARED, other);
+    expect_record(2, 4, "filter tag double while the owner runs");
+    isolate(0);
+  end else begin
+    isolate(0);
+    run(4);
+    flip_stored(1, filter_row(line), TagBit);
+    flip_stored(1, filter_row(line), TagBit + 1);
+  end
+
+  // the store is lost: the older value or poison may be read
+  ref_model.set_value(line, old_value, old_poison);
+  ref_model.add_poisoned(line);
+  run(4);
+  begin
+    longint unsigned start = hn_report::cycle;
+    bit recorded = 0;
+    requesters[2].issue(REQ_READ_SHARED, line, random_qos());
+    while (requesters[2].busy(line) && hn_report::cycle - start < 3000) begin
+      cfg_read(12'h080, status);
+      if (status[0] && status[5:4] == 2'd3) recorded = 1;
+    end
+    hn_report::check(!requesters[2].busy(line), "read of the lost line not complete");
+    hn_report::check(recorded, "loss not recorded while the read of the lost line was open");
+  end
+  hn_report::check(vif.hn_cp_purge_busy[0] === 1'b1,
+                   "setup: the purge ended before the read was served");
+  cfg_read(12'h080, status);
+  cfg_read(12'h08c, syndrome);
+  hn_report::check(status[0] && status[5:4] == 2'd3 && syndrome[23:16] == 8'd4 && syndrome[14],
+                   $sformatf(
+                   "LOST way of an isolated owner: ERR_STATUS %08h ERR_SYNDROME %08h, expected an uncontainable filter record with bit 14",
+                   status, syndrome));
+  hn_report::note($sformatf("line read with poison %02h after the loss",
+                            requesters[2].poison[line]));
+  hn_report::check(vif.hn_misc_irq.critical === 1'b1,
+                   "LOST way of an isolated owner: critical interrupt low");
+  purge_done(6000);
+
+  clear_record();
+  issue_wait(1, REQ_READ_SHARED, line);
+  issue_wait(3, REQ_READ_SHARED, other ^ line_addr_t'(2 << 11));
+  cfg_read(12'h080, status);
+  hn_report::check(!status[0] || status[5:4] != 2'd3, $sformatf(
+                   "reads after the purge recorded the loss again: ERR_STATUS %08h", status));
   clear_record();
 endtask
 

@@ -37,6 +37,7 @@ module lse_hn_errors
     input logic       [SfWays-1:0]                      sf_vec_double,
     input logic       [SfWays-1:0][SfTagCheckWidth-1:0] sf_tag_syndrome,
     input logic       [SfWays-1:0][SfVecCheckWidth-1:0] sf_vec_syndrome,
+    input logic       [SfWays-1:0]                      sf_lost_isolated,
 
     // data read results, R+3
     input logic data_valid,
@@ -112,19 +113,28 @@ module lse_hn_errors
   logic                    sf_vec_word;
   err_event_t              sf_event;
 
+  // A LOST way that names an isolated owner has lost a line that no purge can
+  // poison, because its address is gone.
+  logic sf_lost;
+
   always_comb begin
     sf_double = sf_tag_double | sf_vec_double;
     sf_single = sf_tag_single | sf_vec_single;
-    sf_way = first_way(wayvec_t'(sf_double != '0 ? sf_double : sf_single));
-    sf_vec_word = (sf_double != '0) ? !sf_tag_double[sf_way] : !sf_tag_single[sf_way];
+    sf_lost = sf_lost_isolated != '0;
+    sf_way = first_way(wayvec_t'(sf_double != '0 ? sf_double :
+                                 sf_single != '0 ? sf_single : sf_lost_isolated));
+    sf_vec_word = (sf_double != '0) ? !sf_tag_double[sf_way] :
+        (sf_single != '0) && !sf_tag_single[sf_way];
 
     sf_event = '0;
-    sf_event.valid = lkp_valid && (sf_double != '0 || sf_single != '0);
-    sf_event.err_class = (sf_double != '0) ? ERR_UNCORRECTED : ERR_CORRECTED;
+    sf_event.valid = lkp_valid && (sf_double != '0 || sf_single != '0 || sf_lost);
+    sf_event.err_class = sf_lost ? ERR_UNCONTAINABLE :
+        (sf_double != '0) ? ERR_UNCORRECTED : ERR_CORRECTED;
     sf_event.addr_valid = 1'b0;
     sf_event.addr = line_pa(lkp_line);
     sf_event.syndrome = {
-      2'b0,
+      1'b0,
+      sf_lost,
       sf_double != '0,
       sf_vec_word,
       sf_way,

@@ -531,6 +531,20 @@ module lse_hn_pipe
 
   assign walk_l4       = stage_q[4].valid && is_walk(stage_q[4].kind);
 
+  // LOST WAYS OF ISOLATED OWNERS
+  logic [SfWays-1:0] sf_lost_isolated;
+
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      cidx_t owner;
+      owner = cidx_t'(sf_res_vec_word[w][Clusters+:OwnerWidth]);
+      sf_lost_isolated[w] =
+          ((sf_res_tag_word[w][0] && sf_res_tag_word[w][1]) || sf_res_tag_double[w]) &&
+          !sf_res_vec_double[w] && isolate[owner] &&
+          (sf_res_vec_word[w][Clusters+OwnerWidth] || sf_res_vec_word[w][Clusters+OwnerWidth+1]);
+    end
+  end
+
   // CACHE DATA SIDE, L+4 TO L+7
   lse_hn_pipe_data #(
       .Entries(Entries),
@@ -568,6 +582,7 @@ module lse_hn_pipe
       .sf_res_vec_double  (sf_res_vec_double),
       .sf_res_tag_syndrome(sf_res_tag_syndrome),
       .sf_res_vec_syndrome(sf_res_vec_syndrome),
+      .sf_lost_isolated   (sf_lost_isolated),
       .vb_valid           (vb_valid),
       .vb_line            (vb_line),
       .vb_alloc_idx       (vb_alloc_idx),

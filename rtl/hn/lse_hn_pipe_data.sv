@@ -56,6 +56,7 @@ module lse_hn_pipe_data
     input logic [SfWays-1:0]                         sf_res_vec_double,
     input logic    [SfWays-1:0][SfTagCheckWidth-1:0] sf_res_tag_syndrome,
     input logic    [SfWays-1:0][SfVecCheckWidth-1:0] sf_res_vec_syndrome,
+    input logic [SfWays-1:0]                         sf_lost_isolated,
 
     // victim buffer
     input  logic       [VbEntries-1:0] vb_valid,
@@ -216,6 +217,7 @@ module lse_hn_pipe_data
       .sf_vec_double    (sf_res_vec_double),
       .sf_tag_syndrome  (sf_res_tag_syndrome),
       .sf_vec_syndrome  (sf_res_vec_syndrome),
+      .sf_lost_isolated (sf_lost_isolated),
       .data_valid       (dread_valid_q[7]),
       .data_keep        (dread_keep_q[7]),
       .data_line        (dread_line_q[7]),

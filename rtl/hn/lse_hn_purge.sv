@@ -116,6 +116,7 @@ module lse_hn_purge
   // looks the line up by its address and clears the way in the same pass that
   // drops the cache copy and writes memory.
   logic [Ways-1:0] named;
+  logic [Ways-1:0] lost_named;
   logic [Ways-1:0] owned;
   logic [Ways-1:0] usable;
   logic [Ways-1:0] pending;
@@ -147,6 +148,9 @@ module lse_hn_purge
       pending[w] = sf_tag_word[w][0] && !sf_tag_word[w][1] && !sf_tag_double[w] &&
           (sf_tag_word[w][2] || sf_vec_double[w]);
       named[w] = usable[w] && ((cvec_t'(sf_vec_word[w][Clusters-1:0]) & purge) != '0 || owned[w]);
+      lost_named[w] = ((sf_tag_word[w][0] && sf_tag_word[w][1]) || sf_tag_double[w]) &&
+          !sf_vec_double[w] && ((cvec_t'(sf_vec_word[w][Clusters-1:0]) & purge) != '0 ||
+                                (owns && purge[cidx_t'(owner)]));
     end
     any_owned = owned != '0;
     owned_way = '0;
@@ -171,6 +175,12 @@ module lse_hn_purge
           sf_wb        = 1'b1;
           sf_vec_en[w] = 1'b1;
           sf_tag_en[w] = sf_vec_new[w][Clusters-1:0] == '0;
+        end
+        // A LOST way loses the purged cluster too, so that the loss it showed
+        // is reported once.
+        if (lost_named[w]) begin
+          sf_wb        = 1'b1;
+          sf_vec_en[w] = 1'b1;
         end
         if (release_lost && sf_tag_word[w][0] && sf_tag_word[w][1] && !sf_tag_double[w]) begin
           sf_wb        = 1'b1;
