@@ -162,9 +162,9 @@ Its other requests (ReadOnce, ReadNoSnp, the write-unique and WriteNoSnp
 requests, cache maintenance, stash requests, atomics and DVMOp) are served
 as in the domain.
 
-A request that breaks this rule is still served, and the home records the
-cluster as a holder. The first snoop of the line is then answered SnpResp_I
-by the port, so the home drops the cluster as a holder while the cluster
+A request that breaks this rule is still served, and a read, CleanUnique or
+MakeUnique makes the home record the cluster as a holder. The first snoop of
+the line is then answered SnpResp_I by the port, so the home drops the cluster as a holder while the cluster
 keeps a copy that is no longer coherent. Dirty data in that copy is lost,
 because the home serves the line from the system cache or memory and
 discards a later CopyBack from a cluster that its filter no longer shows.
