@@ -171,6 +171,7 @@
 #define LSE_HN_SYN_WAY_SHIFT 8
 #define LSE_HN_SYN_VECTOR (1u << 12)
 #define LSE_HN_SYN_DOUBLE (1u << 13)
+#define LSE_HN_SYN_LOST_ISOLATED (1u << 14)
 
 /* I/O BRIDGE PAGE (the address map at 0x100 to 0x2FF is laid out as in the cluster port page) */
 #define LSE_IB_LIMITS 0x300u
