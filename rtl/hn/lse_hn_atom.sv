@@ -37,15 +37,15 @@ module lse_hn_atom
     input logic                                  hit_room,
 
     // result, L+8
-    output logic               res_valid,
-    output entry_t             res_entry,
-    output logic               res_send,         // CompData with the old value
-    output entry_req_t         res_req,
-    output logic       [511:0] res_line,
-    output logic       [  7:0] res_line_poison,
-    output logic       [511:0] res_old_line,     // old value in its own beat, zero elsewhere
-    output logic       [  7:0] res_old_poison,
-    output resp_err_e          res_err,          // NDERR for a cancelled operand
+    output logic                          res_valid,
+    output entry_t                        res_entry,
+    output logic                          res_send,         // CompData with the old value
+    output entry_req_t                    res_req,
+    output logic       [   LineWidth-1:0] res_line,
+    output logic       [LineGranules-1:0] res_line_poison,
+    output logic       [   LineWidth-1:0] res_old_line,     // old value in its beat, zero elsewhere
+    output logic       [LineGranules-1:0] res_old_poison,
+    output resp_err_e                     res_err,          // NDERR for a cancelled operand
 
     // a cancelled operand, recorded once per atomic
     output err_event_t cancel_event

@@ -23,8 +23,8 @@ module lse_hn_cam
     input  logic       alloc_valid,
     input  entry_t     alloc_entry,
     input  line_addr_t alloc_line,
-    output logic       alloc_sleep,     // behind the tail of its line
-    output logic       alloc_block,     // on a victim or a victim buffer entry
+    output logic       alloc_sleep,       // behind the tail of its line
+    output logic       alloc_block,       // on a victim or a victim buffer entry
     output logic       alloc_block_vb,
     output logic       alloc_block_resv,  // on a reservation, not a claim
     output entry_t     alloc_block_idx,
@@ -44,16 +44,16 @@ module lse_hn_cam
     input vb_t        release_vb,
 
     // reservation of a victim line found busy
-    input  logic               reserve_valid,
-    input  entry_t             reserve_entry,
-    input  line_addr_t         reserve_line,
-    input  way_t               reserve_way,
-    input  logic               unreserve_valid,  // a decision that checks no victim
-    input  entry_t             unreserve_entry,
-    input  logic [Entries-1:0] entry_waiting,    // found its victims busy since its last claim
-    output logic [Entries-1:0] reserve_end,      // ended without a claim of its line
-    output logic               defer_valid,      // the checking entry waits for defer_entry
-    output entry_t             defer_entry,
+    input  logic                     reserve_valid,
+    input  entry_t                   reserve_entry,
+    input  line_addr_t               reserve_line,
+    input  way_t                     reserve_way,
+    input  logic                     unreserve_valid,  // a decision that checks no victim
+    input  entry_t                   unreserve_entry,
+    input  logic       [Entries-1:0] entry_waiting,    // victims found busy since its last claim
+    output logic       [Entries-1:0] reserve_end,      // ended without a claim of its line
+    output logic                     defer_valid,      // checking entry waits for defer_entry
+    output entry_t                   defer_entry,
 
     // victim buffer lines
     input logic       [VbEntries-1:0] vb_valid,
@@ -221,12 +221,12 @@ module lse_hn_cam
   // low four bits. Left to the first check that finds a line busy, one entry
   // lost every race for 20,000 cycles in the reduced slices, and so it did
   // with one turn for all sets. The turn is found at L+6 and registered.
-  logic   [Entries-1:0]                   turn_set;
-  logic   [Entries-1:0]                   turn_after;
-  logic   [Entries-1:0]                   turn_pick;
-  entry_t [(1 << TurnWidth)-1:0]          last_reserve_q;
-  entry_t                                 turn_last;
-  logic                                   turn_q;
+  logic   [         Entries-1:0] turn_set;
+  logic   [         Entries-1:0] turn_after;
+  logic   [         Entries-1:0] turn_pick;
+  entry_t [(1 << TurnWidth)-1:0] last_reserve_q;
+  entry_t                        turn_last;
+  logic                          turn_q;
 
   function automatic logic [Entries-1:0] lowest_bit(logic [Entries-1:0] bits);
     logic [Entries-1:0] prefix = bits;
@@ -271,8 +271,8 @@ module lse_hn_cam
   // released. Left to replay, the waiting entries of a set took the ways the
   // holder's lines freed, and one request waited over 20,000 cycles in the
   // reduced slices.
-  logic   [Entries-1:0] held_live;
-  logic   [Entries-1:0] held_first;
+  logic [Entries-1:0] held_live;
+  logic [Entries-1:0] held_first;
 
   assign held_live  = held_q & reserve_q;
   assign held_first = lowest_bit(held_live);
@@ -285,8 +285,8 @@ module lse_hn_cam
   assign defer_valid = held_live != '0 && !reserve_q[reserve_entry] && !reserve_take;
 
   // WAKE
-  assign wake_valid = retire_valid && next_valid_q[retire_entry];
-  assign wake_entry = next_q[retire_entry];
+  assign wake_valid  = retire_valid && next_valid_q[retire_entry];
+  assign wake_entry  = next_q[retire_entry];
 
   // UPDATES
   always_ff @(posedge clk or negedge rst_n) begin
@@ -304,7 +304,8 @@ module lse_hn_cam
       taken_q <= vchk_taken;
       turn_q  <= turn_pick[vchk_entry];
       held_q  <= vchk_held;
-      if (reserve_take && !reserve_moved) last_reserve_q[reserve_line[TurnWidth-1:0]] <= reserve_entry;
+      if (reserve_take && !reserve_moved)
+        last_reserve_q[reserve_line[TurnWidth-1:0]] <= reserve_entry;
       if (retire_valid) begin
         tail_q[retire_entry]       <= 1'b0;
         next_valid_q[retire_entry] <= 1'b0;

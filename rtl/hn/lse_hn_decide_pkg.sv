@@ -21,13 +21,13 @@ package lse_hn_decide_pkg;
     logic    read_bad;
     logic    write_bad;
     logic    atomic_data;
-    logic    atomic;      // an atomic the ALU takes
+    logic    atomic;        // an atomic the ALU takes
     logic    read_once;
     logic    write_unique;
     logic    ptl;
     logic    make_unique;
     logic    clean_shared;
-    logic    invalidate;  // CleanInvalid or MakeInvalid
+    logic    invalidate;    // CleanInvalid or MakeInvalid
     logic    stash_once;
     snp_op_e fwd_op;
   } op_class_t;

@@ -17,9 +17,7 @@ module lse_hn_errors
     localparam int unsigned SfVecCheckWidth = lse_secded_pkg::check_width(
         Clusters + OwnerWidth + 2
     ),
-    localparam int unsigned DataCheckWidth = lse_secded_pkg::check_width(GranuleWidth + 1),
-    localparam int unsigned Granules = 8,
-    localparam int unsigned LineWidth = Granules * GranuleWidth
+    localparam int unsigned DataCheckWidth = lse_secded_pkg::check_width(GranuleWidth + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,20 +42,20 @@ module lse_hn_errors
     input line_addr_t data_line,
     input way_t data_way,
     input logic [LineWidth-1:0] data_res_line,
-    input logic [Granules-1:0] data_res_poison,
-    input logic [Granules-1:0] data_res_single,
-    input logic [Granules-1:0] data_res_double,
-    input logic [Granules-1:0][DataCheckWidth-1:0] data_res_syndrome,
+    input logic [LineGranules-1:0] data_res_poison,
+    input logic [LineGranules-1:0] data_res_single,
+    input logic [LineGranules-1:0] data_res_double,
+    input logic [LineGranules-1:0][DataCheckWidth-1:0] data_res_syndrome,
 
     // write-back of corrected or poisoned lines, one per free write cycle
-    input  logic                  dwb_allow,
-    output logic                  dwb_pending,
-    output logic                  dwb_valid,
-    output logic [ScSetWidth-1:0] dwb_set,
-    output way_t                  dwb_way,
-    output logic [ LineWidth-1:0] dwb_line,
-    output logic [  Granules-1:0] dwb_poison,
-    output logic [           1:0] dwb_bank,
+    input  logic                    dwb_allow,
+    output logic                    dwb_pending,
+    output logic                    dwb_valid,
+    output logic [  ScSetWidth-1:0] dwb_set,
+    output way_t                    dwb_way,
+    output logic [   LineWidth-1:0] dwb_line,
+    output logic [LineGranules-1:0] dwb_poison,
+    output logic [             1:0] dwb_bank,
 
     // error events: cache tags, filter, cache data
     output err_event_t [2:0] events
@@ -136,16 +134,16 @@ module lse_hn_errors
   // A line with a single-bit error is written back corrected, and one with a
   // double-bit error is written back with the failing granules poisoned, so it
   // stays poisoned until it is fully rewritten.
-  logic       [$clog2(Granules)-1:0] data_granule;
-  logic                              data_any_double;
-  logic                              data_any_single;
-  err_event_t                        data_event;
+  logic       [$clog2(LineGranules)-1:0] data_granule;
+  logic                                  data_any_double;
+  logic                                  data_any_single;
+  err_event_t                            data_event;
 
   always_comb begin
     data_any_double = data_res_double != '0;
     data_any_single = data_res_single != '0;
     data_granule    = '0;
-    for (int g = Granules - 1; g >= 0; g--) begin
+    for (int g = LineGranules - 1; g >= 0; g--) begin
       if (data_any_double ? data_res_double[g] : data_res_single[g]) data_granule = 3'(g);
     end
 
@@ -175,10 +173,10 @@ module lse_hn_errors
   // queue be full, the line is not written back and the next read finds the
   // error again.
   typedef struct packed {
-    logic [ScSetWidth-1:0] set;
-    way_t                  way;
-    logic [LineWidth-1:0]  line;
-    logic [Granules-1:0]   poison;
+    logic [ScSetWidth-1:0]   set;
+    way_t                    way;
+    logic [LineWidth-1:0]    line;
+    logic [LineGranules-1:0] poison;
   } dwb_t;
 
   dwb_t                         dwb_in;

@@ -67,20 +67,20 @@ module lse_hn_pipe
     output logic  [1:0][GranulesPerBeat-1:0] copy_poison,
 
     // atomics: the ALU pass at L+3, queue room at L+4 and the result at L+8
-    output logic               atom_l3_valid,
-    output entry_t             atom_l3_entry,
-    output pass_kind_e         atom_l3_kind,
-    output logic               atom_room,
-    input  logic               atom_avail,
-    input  logic               atom_valid,
-    input  entry_t             atom_entry,
-    input  logic               atom_send,
-    input  entry_req_t         atom_req,
-    input  logic       [511:0] atom_line,
-    input  logic       [  7:0] atom_line_poison,
-    input  logic       [511:0] atom_old_line,
-    input  logic       [  7:0] atom_old_poison,
-    input  resp_err_e          atom_err,
+    output logic                          atom_l3_valid,
+    output entry_t                        atom_l3_entry,
+    output pass_kind_e                    atom_l3_kind,
+    output logic                          atom_room,
+    input  logic                          atom_avail,
+    input  logic                          atom_valid,
+    input  entry_t                        atom_entry,
+    input  logic                          atom_send,
+    input  entry_req_t                    atom_req,
+    input  logic       [   LineWidth-1:0] atom_line,
+    input  logic       [LineGranules-1:0] atom_line_poison,
+    input  logic       [   LineWidth-1:0] atom_old_line,
+    input  logic       [LineGranules-1:0] atom_old_poison,
+    input  resp_err_e                     atom_err,
 
     // hit data towards DAT egress
     output logic      hit_valid,
@@ -89,15 +89,15 @@ module lse_hn_pipe
     input  node_id_t  node_id,
 
     // victim check
-    output line_addr_t       vchk_line,
-    output entry_t           vchk_entry,
-    input  logic             vchk_busy,
-    output logic             vres_valid,
-    output entry_t           vres_entry,
-    output logic             vres_busy,
-    output logic             vres_none,
-    output way_t             vres_way,
-    output line_addr_t       vres_line,
+    output line_addr_t vchk_line,
+    output entry_t     vchk_entry,
+    input  logic       vchk_busy,
+    output logic       vres_valid,
+    output entry_t     vres_entry,
+    output logic       vres_busy,
+    output logic       vres_none,
+    output way_t       vres_way,
+    output line_addr_t vres_line,
 
     // walker passes
     input  walk_req_t  walk_req,
@@ -312,23 +312,23 @@ module lse_hn_pipe
       .cfg_rsp     (tags_cfg_rsp)
   );
 
-  logic                                      data_rd_en;
-  logic                                      data_rd;
-  way_t                                      data_rd_way;
-  way_t                                      sc_hit_way_d;
-  logic [         511:0]                     data_res_line;
-  logic [           7:0]                     data_res_poison;
-  logic [           7:0]                     data_res_single;
-  logic [           7:0]                     data_res_double;
-  logic [           7:0][DataCheckWidth-1:0] data_res_syndrome;
-  logic                                      dwb_valid;
-  logic [ScSetWidth-1:0]                     dwb_set;
-  way_t                                      dwb_way;
-  logic [         511:0]                     dwb_line;
-  logic [           7:0]                     dwb_poison;
-  logic [         511:0]                     slot_line_q;
-  logic [           7:0]                     slot_poison_q;
-  way_t                                      sc_wb_way;
+  logic                                        data_rd_en;
+  logic                                        data_rd;
+  way_t                                        data_rd_way;
+  way_t                                        sc_hit_way_d;
+  logic [   LineWidth-1:0]                     data_res_line;
+  logic [LineGranules-1:0]                     data_res_poison;
+  logic [LineGranules-1:0]                     data_res_single;
+  logic [LineGranules-1:0]                     data_res_double;
+  logic [LineGranules-1:0][DataCheckWidth-1:0] data_res_syndrome;
+  logic                                        dwb_valid;
+  logic [  ScSetWidth-1:0]                     dwb_set;
+  way_t                                        dwb_way;
+  logic [   LineWidth-1:0]                     dwb_line;
+  logic [LineGranules-1:0]                     dwb_poison;
+  logic [   LineWidth-1:0]                     slot_line_q;
+  logic [LineGranules-1:0]                     slot_poison_q;
+  way_t                                        sc_wb_way;
 
   lse_hn_sc_data #(
       .Sets (ScSets),

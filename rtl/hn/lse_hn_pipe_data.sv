@@ -35,27 +35,27 @@ module lse_hn_pipe_data
     input logic    pg_poison,
 
     // cache lookup and decision
-    input logic [ScWays-1:0]                         sc_res_hit,
-    input logic    [ScWays-1:0][     ScTagWidth+1:0] sc_res_word,
-    input logic [ScWays-1:0]                         sc_valid,
-    input logic [ScWays-1:0]                         sc_dirty,
-    input logic [ScWays-1:0]                         sc_res_single,
-    input logic [ScWays-1:0]                         sc_res_double,
-    input logic    [ScWays-1:0][ScTagCheckWidth-1:0] sc_res_syndrome,
-    input way_t                                      sc_hit_way_d,
-    input logic                                      sc_vic_req_d,
-    input logic                                      sc_evict_d,
-    input logic                                      sc_data_wr_d,
-    input way_t                                      sc_vic_early,
-    input logic                                      sc_data_wr_q,
+    input logic [ScWays-1:0]                      sc_res_hit,
+    input logic [ScWays-1:0][     ScTagWidth+1:0] sc_res_word,
+    input logic [ScWays-1:0]                      sc_valid,
+    input logic [ScWays-1:0]                      sc_dirty,
+    input logic [ScWays-1:0]                      sc_res_single,
+    input logic [ScWays-1:0]                      sc_res_double,
+    input logic [ScWays-1:0][ScTagCheckWidth-1:0] sc_res_syndrome,
+    input way_t                                   sc_hit_way_d,
+    input logic                                   sc_vic_req_d,
+    input logic                                   sc_evict_d,
+    input logic                                   sc_data_wr_d,
+    input way_t                                   sc_vic_early,
+    input logic                                   sc_data_wr_q,
 
     // filter lookup errors
-    input logic [SfWays-1:0]                         sf_res_tag_single,
-    input logic    [SfWays-1:0]                      sf_res_tag_double,
-    input logic [SfWays-1:0]                         sf_res_vec_single,
-    input logic [SfWays-1:0]                         sf_res_vec_double,
-    input logic    [SfWays-1:0][SfTagCheckWidth-1:0] sf_res_tag_syndrome,
-    input logic    [SfWays-1:0][SfVecCheckWidth-1:0] sf_res_vec_syndrome,
+    input logic [SfWays-1:0]                      sf_res_tag_single,
+    input logic [SfWays-1:0]                      sf_res_tag_double,
+    input logic [SfWays-1:0]                      sf_res_vec_single,
+    input logic [SfWays-1:0]                      sf_res_vec_double,
+    input logic [SfWays-1:0][SfTagCheckWidth-1:0] sf_res_tag_syndrome,
+    input logic [SfWays-1:0][SfVecCheckWidth-1:0] sf_res_vec_syndrome,
 
     // victim buffer
     input  logic       [VbEntries-1:0] vb_valid,
@@ -67,42 +67,42 @@ module lse_hn_pipe_data
     output logic                       vb_hit_q,
 
     // data array read and corrected write-back
-    output logic                                            data_rd_en,
-    output logic                                            data_rd,
-    output way_t                                            data_rd_way,
-    input  logic       [         511:0]                     data_res_line,
-    input  logic       [           7:0]                     data_res_poison,
-    input  logic       [           7:0]                     data_res_single,
-    input  logic       [           7:0]                     data_res_double,
-    input  logic       [           7:0][DataCheckWidth-1:0] data_res_syndrome,
-    output logic                                            dwb_pending,
-    output logic                                            dwb_valid,
-    output logic       [ScSetWidth-1:0]                     dwb_set,
-    output way_t                                            dwb_way,
-    output logic       [         511:0]                     dwb_line,
-    output logic       [           7:0]                     dwb_poison,
-    output logic       [           7:5]                     dread_valid_q,
-    output line_addr_t [           7:5]                     dread_line_q,
-    output err_event_t [           2:0]                     arr_err,
+    output logic                                              data_rd_en,
+    output logic                                              data_rd,
+    output way_t                                              data_rd_way,
+    input  logic       [   LineWidth-1:0]                     data_res_line,
+    input  logic       [LineGranules-1:0]                     data_res_poison,
+    input  logic       [LineGranules-1:0]                     data_res_single,
+    input  logic       [LineGranules-1:0]                     data_res_double,
+    input  logic       [LineGranules-1:0][DataCheckWidth-1:0] data_res_syndrome,
+    output logic                                              dwb_pending,
+    output logic                                              dwb_valid,
+    output logic       [  ScSetWidth-1:0]                     dwb_set,
+    output way_t                                              dwb_way,
+    output logic       [   LineWidth-1:0]                     dwb_line,
+    output logic       [LineGranules-1:0]                     dwb_poison,
+    output logic       [             7:5]                     dread_valid_q,
+    output line_addr_t [             7:5]                     dread_line_q,
+    output err_event_t [             2:0]                     arr_err,
 
     // slot read for installs
-    output logic                               slot_rd_valid,
-    output slot_t                              slot_rd_slot,
-    input  logic  [  1:0][      DataWidth-1:0] slot_rd_data,
-    input  logic  [  1:0][GranulesPerBeat-1:0] slot_rd_poison,
-    output logic  [511:0]                      slot_line_q,
-    output logic  [  7:0]                      slot_poison_q,
+    output logic                                          slot_rd_valid,
+    output slot_t                                         slot_rd_slot,
+    input  logic  [             1:0][      DataWidth-1:0] slot_rd_data,
+    input  logic  [             1:0][GranulesPerBeat-1:0] slot_rd_poison,
+    output logic  [   LineWidth-1:0]                      slot_line_q,
+    output logic  [LineGranules-1:0]                      slot_poison_q,
 
     // atomic result, L+8
-    input logic             atom_valid,
-    input entry_t           atom_entry,
-    input logic             atom_send,
-    input entry_req_t       atom_req,
-    input logic     [511:0] atom_line,
-    input logic     [  7:0] atom_line_poison,
-    input logic     [511:0] atom_old_line,
-    input logic     [  7:0] atom_old_poison,
-    input resp_err_e        atom_err,
+    input logic                          atom_valid,
+    input entry_t                        atom_entry,
+    input logic                          atom_send,
+    input entry_req_t                    atom_req,
+    input logic       [   LineWidth-1:0] atom_line,
+    input logic       [LineGranules-1:0] atom_line_poison,
+    input logic       [   LineWidth-1:0] atom_old_line,
+    input logic       [LineGranules-1:0] atom_old_poison,
+    input resp_err_e                     atom_err,
 
     // hit data and line copy
     output logic                                 hit_room,
@@ -172,8 +172,8 @@ module lse_hn_pipe_data
   assign evict_valid = evict_q;
   assign vb_alloc_next = (l4.valid && !walk_l4 && act_d.vb_reserve) || evict_d;
 
-  assign vpoison_d   = l4.valid && l4.kind == PASS_VICTIM && l4.flag;
-  assign evict_line  = evict_line_q;
+  assign vpoison_d = l4.valid && l4.kind == PASS_VICTIM && l4.flag;
+  assign evict_line = evict_line_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,46 +250,50 @@ module lse_hn_pipe_data
   end
 
   // HIT DATA AND LINE COPY, L+5 TO L+7
+  logic atom_send_d;
+
+  assign atom_send_d = l4.valid && l4.kind == PASS_ATOMIC && l4.req.opcode != REQ_ATOMIC_STORE &&
+      hit_room;
+
   lse_hn_pipe_out #(
       .Entries(Entries)
   ) u_out (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .node_id        (node_id),
-      .l4_valid       (l4.valid),
-      .l4_entry       (l4.entry),
-      .l4_req         (l4.req),
-      .hit_send       (act_d.hit_send),
-      .send_resp      (act_d.send_resp),
-      .send_err       (act_d.send_err),
-      .send_ack_req   (act_d.send_ack_req),
-      .copy           (walk_l4 ? pg_poison : (act_d.copy || evict_d || vpoison_d)),
-      .copy_all_poison(walk_l4 || act_d.poison || vpoison_d),
-      .copy_to_vb     (vpoison_d),
-      .copy_vb_idx    (l4.vb),
-      .evict_q        (evict_q),
-      .vb_alloc_idx   (vb_alloc_idx),
-      .data_res_line  (data_res_line),
-      .data_res_poison(data_res_poison),
-      .atom_send_d    (l4.valid && l4.kind == PASS_ATOMIC &&
-                       l4.req.opcode != REQ_ATOMIC_STORE && hit_room),
-      .atom_valid     (atom_valid),
-      .atom_entry     (atom_entry),
-      .atom_send      (atom_send),
-      .atom_req       (atom_req),
-      .atom_line      (atom_line),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .node_id         (node_id),
+      .l4_valid        (l4.valid),
+      .l4_entry        (l4.entry),
+      .l4_req          (l4.req),
+      .hit_send        (act_d.hit_send),
+      .send_resp       (act_d.send_resp),
+      .send_err        (act_d.send_err),
+      .send_ack_req    (act_d.send_ack_req),
+      .copy            (walk_l4 ? pg_poison : (act_d.copy || evict_d || vpoison_d)),
+      .copy_all_poison (walk_l4 || act_d.poison || vpoison_d),
+      .copy_to_vb      (vpoison_d),
+      .copy_vb_idx     (l4.vb),
+      .evict_q         (evict_q),
+      .vb_alloc_idx    (vb_alloc_idx),
+      .data_res_line   (data_res_line),
+      .data_res_poison (data_res_poison),
+      .atom_send_d     (atom_send_d),
+      .atom_valid      (atom_valid),
+      .atom_entry      (atom_entry),
+      .atom_send       (atom_send),
+      .atom_req        (atom_req),
+      .atom_line       (atom_line),
       .atom_line_poison(atom_line_poison),
-      .atom_old_line  (atom_old_line),
-      .atom_old_poison(atom_old_poison),
-      .atom_err       (atom_err),
-      .hit_room       (hit_room),
-      .hit_valid      (hit_valid),
-      .hit_flit       (hit_flit),
-      .hit_ready      (hit_ready),
-      .copy_valid     (copy_valid),
-      .copy_slot      (copy_slot),
-      .copy_data      (copy_data),
-      .copy_poison    (copy_poison)
+      .atom_old_line   (atom_old_line),
+      .atom_old_poison (atom_old_poison),
+      .atom_err        (atom_err),
+      .hit_room        (hit_room),
+      .hit_valid       (hit_valid),
+      .hit_flit        (hit_flit),
+      .hit_ready       (hit_ready),
+      .copy_valid      (copy_valid),
+      .copy_slot       (copy_slot),
+      .copy_data       (copy_data),
+      .copy_poison     (copy_poison)
   );
 
   // The data side gets whole passes and the whole action, and reads only its own fields.

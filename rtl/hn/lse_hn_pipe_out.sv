@@ -25,20 +25,20 @@ module lse_hn_pipe_out
     input vb_t        copy_vb_idx,
 
     // data array result, L+7
-    input logic [511:0] data_res_line,
-    input logic [  7:0] data_res_poison,
+    input logic [   LineWidth-1:0] data_res_line,
+    input logic [LineGranules-1:0] data_res_poison,
 
     // atomic result, L+8, in a cycle that has no pass at L+7
-    input logic             atom_send_d,  // an atomic at L+4 will send CompData
-    input logic             atom_valid,
-    input entry_t           atom_entry,
-    input logic             atom_send,
-    input entry_req_t       atom_req,
-    input logic     [511:0] atom_line,
-    input logic     [  7:0] atom_line_poison,
-    input logic     [511:0] atom_old_line,
-    input logic     [  7:0] atom_old_poison,
-    input resp_err_e        atom_err,
+    input logic                          atom_send_d,       // an atomic at L+4 will send CompData
+    input logic                          atom_valid,
+    input entry_t                        atom_entry,
+    input logic                          atom_send,
+    input entry_req_t                    atom_req,
+    input logic       [   LineWidth-1:0] atom_line,
+    input logic       [LineGranules-1:0] atom_line_poison,
+    input logic       [   LineWidth-1:0] atom_old_line,
+    input logic       [LineGranules-1:0] atom_old_poison,
+    input resp_err_e                     atom_err,
 
     output logic      hit_room,
     output logic      hit_valid,
@@ -68,11 +68,9 @@ module lse_hn_pipe_out
   logic [$clog2(HitDepth+1)-1:0] hit_count;
   hit_t                          hit_head;
   logic                          hit_head_valid;
-  logic [                 511:0] hit_head_line;
-  logic [                   7:0] hit_head_poison;
   logic                          hit_beat_q;
 
-  logic [8:5] atom_q;  // atomics on their way to the hit queue
+  logic [                   8:5] atom_q;  // atomics on their way to the hit queue
 
   assign hit_room = 32'(hit_count) + 32'(hit_q[5].valid) + 32'(hit_q[6].valid) + 32'(hit_q[7].valid) +
       32'(atom_q[5]) + 32'(atom_q[6]) + 32'(atom_q[7]) + 32'(atom_q[8]) < HitDepth;
@@ -86,8 +84,8 @@ module lse_hn_pipe_out
   logic hit_in_valid;
 
   always_comb begin
-    hit_in         = hit_q[7];
-    hit_in_valid   = hit_q[7].valid;
+    hit_in       = hit_q[7];
+    hit_in_valid = hit_q[7].valid;
     if (atom_valid && atom_send) begin
       hit_in         = '0;
       hit_in.valid   = 1'b1;
@@ -115,15 +113,23 @@ module lse_hn_pipe_out
     end
   end
 
+  localparam int unsigned HitWidth = $bits(hit_t) + LineWidth + LineGranules;
+
+  logic [    HitWidth-1:0]                      hit_in_data;
+  logic [BeatsPerLine-1:0][      DataWidth-1:0] hit_head_line;
+  logic [BeatsPerLine-1:0][GranulesPerBeat-1:0] hit_head_poison;
+
+  assign hit_in_data = atom_valid && atom_send ? {hit_in, atom_old_line, atom_old_poison} :
+      {hit_in, data_res_line, data_res_poison};
+
   lse_fifo #(
-      .Width($bits(hit_t) + 512 + 8),
+      .Width(HitWidth),
       .Depth(HitDepth)
   ) u_hit_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
       .wr_valid(hit_in_valid),
-      .wr_data (atom_valid && atom_send ? {hit_in, atom_old_line, atom_old_poison} :
-                {hit_in, data_res_line, data_res_poison}),
+      .wr_data (hit_in_data),
       .wr_ready(hit_fifo_ready),
       .rd_valid(hit_head_valid),
       .rd_data ({hit_head, hit_head_line, hit_head_poison}),
@@ -151,8 +157,8 @@ module lse_hn_pipe_out
     hit_flit.data_id      = hit_beat_q;
     hit_flit.comp_ack_req = hit_head.ack_req;
     hit_flit.byte_en      = '1;
-    hit_flit.poison       = hit_beat_q ? hit_head_poison[7:4] : hit_head_poison[3:0];
-    hit_flit.data         = hit_beat_q ? hit_head_line[511:256] : hit_head_line[255:0];
+    hit_flit.poison       = hit_head_poison[hit_beat_q];
+    hit_flit.data         = hit_head_line[hit_beat_q];
   end
 
   // LINE COPY
@@ -185,15 +191,15 @@ module lse_hn_pipe_out
   always_comb begin
     copy_valid     = copy_q[7];
     copy_slot      = copy_slot_q[7];
-    copy_data[0]   = copy_poison_q[7] ? '0 : data_res_line[255:0];
-    copy_data[1]   = copy_poison_q[7] ? '0 : data_res_line[511:256];
+    copy_data[0]   = copy_poison_q[7] ? '0 : data_res_line[DataWidth-1:0];
+    copy_data[1]   = copy_poison_q[7] ? '0 : data_res_line[DataWidth+:DataWidth];
     copy_poison[0] = copy_poison_q[7] ? '1 : data_res_poison[3:0];
     copy_poison[1] = copy_poison_q[7] ? '1 : data_res_poison[7:4];
     if (atom_valid) begin
       copy_valid     = 1'b1;
       copy_slot      = slot_t'(atom_entry);
-      copy_data[0]   = atom_line[255:0];
-      copy_data[1]   = atom_line[511:256];
+      copy_data[0]   = atom_line[DataWidth-1:0];
+      copy_data[1]   = atom_line[DataWidth+:DataWidth];
       copy_poison[0] = atom_line_poison[3:0];
       copy_poison[1] = atom_line_poison[7:4];
     end

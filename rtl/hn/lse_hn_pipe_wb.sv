@@ -90,15 +90,15 @@ module lse_hn_pipe_wb
     output logic [1:0] wb_bank,
 
     // victim check
-    output line_addr_t       vchk_line,
-    output entry_t           vchk_entry,
-    input  logic             vchk_busy,
-    output logic             vres_valid,
-    output entry_t           vres_entry,
-    output logic             vres_busy,
-    output logic             vres_none,
-    output way_t             vres_way,
-    output line_addr_t       vres_line
+    output line_addr_t vchk_line,
+    output entry_t     vchk_entry,
+    input  logic       vchk_busy,
+    output logic       vres_valid,
+    output entry_t     vres_entry,
+    output logic       vres_busy,
+    output logic       vres_none,
+    output way_t       vres_way,
+    output line_addr_t vres_line
 );
 
   logic [    ScWays-1:0] sc_kill_q;
@@ -310,14 +310,14 @@ module lse_hn_pipe_wb
     end
   end
 
-  assign vchk_line = vchk_q.line;
+  assign vchk_line  = vchk_q.line;
   assign vchk_entry = vchk_q.entry;
   assign vres_valid = vres_q.valid;
   assign vres_entry = vres_q.entry;
-  assign vres_busy = vres_busy_q;
-  assign vres_none = vres_q.none;
-  assign vres_way = vres_q.way;
-  assign vres_line = vres_q.line;
+  assign vres_busy  = vres_busy_q;
+  assign vres_none  = vres_q.none;
+  assign vres_way   = vres_q.way;
+  assign vres_line  = vres_q.line;
 
   logic unused;
   assign unused = ^l4_line;

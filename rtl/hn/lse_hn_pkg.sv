@@ -13,6 +13,8 @@ package lse_hn_pkg;
   localparam int unsigned ClusterIdxWidth = 4;
   localparam int unsigned WayWidth = 4;
   localparam int unsigned ClassWidth = 2;
+  localparam int unsigned LineWidth = BeatsPerLine * DataWidth;
+  localparam int unsigned LineGranules = BeatsPerLine * GranulesPerBeat;
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [VbWidth-1:0] vb_t;
@@ -66,23 +68,23 @@ package lse_hn_pkg;
 
   // request fields kept per entry
   typedef struct packed {
-    line_addr_t line;
-    req_op_e    opcode;
-    node_id_t   src_id;
-    txn_id_t    txn_id;
-    qos_t       qos;
-    cidx_t      cluster;
-    logic       is_cluster;
-    logic       exp_comp_ack;
-    logic       excl;           // exclusive read or CleanUnique from a cluster
-    lpid_t      lpid;
-    atomic_op_e atomic_op;
-    logic [2:0] size;
+    line_addr_t                 line;
+    req_op_e                    opcode;
+    node_id_t                   src_id;
+    txn_id_t                    txn_id;
+    qos_t                       qos;
+    cidx_t                      cluster;
+    logic                       is_cluster;
+    logic                       exp_comp_ack;
+    logic                       excl;           // exclusive read or CleanUnique from a cluster
+    lpid_t                      lpid;
+    atomic_op_e                 atomic_op;
+    logic [2:0]                 size;
     logic [LineOffsetWidth-1:0] offset;
-    logic       endian;
-    logic       stash;          // the stash target is another cluster of the build
-    cidx_t      stash_cluster;
-    logic       atomic_bad;     // atomic size or alignment refused
+    logic                       endian;
+    logic                       stash;          // the stash target is another cluster of the build
+    cidx_t                      stash_cluster;
+    logic                       atomic_bad;     // atomic size or alignment refused
   } entry_req_t;
 
   // snoop outcome of an entry, read by its completion pass

@@ -161,8 +161,8 @@ module lse_hn_snoop
 
   assign sel_stash = stash_q[sel_entry_q] && entry_req[sel_entry_q].stash_cluster == sel_cluster;
 
-  assign send     = sel_valid_q && sel_found && (!snp_valid || snp_ready);
-  assign sel_load = !sel_valid_q || !sel_found || send;
+  assign send      = sel_valid_q && sel_found && (!snp_valid || snp_ready);
+  assign sel_load  = !sel_valid_q || !sel_found || send;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,8 +207,8 @@ module lse_hn_snoop
   cvec_t rsp_bit;
   cvec_t dat_bit;
 
-  assign rsp_bit   = cvec_t'(1) << rsp_cluster;
-  assign dat_bit   = cvec_t'(1) << dat_cluster;
+  assign rsp_bit = cvec_t'(1) << rsp_cluster;
+  assign dat_bit = cvec_t'(1) << dat_cluster;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
