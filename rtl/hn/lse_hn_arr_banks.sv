@@ -1,4 +1,4 @@
-// Four one-port RAM banks selected by set, swept to a fixed word after reset.
+// Four one-port RAM banks of a home array, selected by set.
 module lse_hn_arr_banks #(
     parameter int unsigned Rows = 256,  // rows per bank
     parameter int unsigned Width = 8,

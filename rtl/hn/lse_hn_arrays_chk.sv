@@ -27,7 +27,7 @@ module lse_hn_arrays_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lkp_valid |-> !bank_busy[lkp_set[1:0]])
   else $error("lookup into busy bank %0d", lkp_set[1:0]);
 
-  // Lookup history for the write stage check
+  // lookup history for the write stage check
   if (CheckWriteBack) begin : g_write_back
     logic [WriteStage-1:0]               past_valid_q;
     logic [WriteStage-1:0][SetWidth-1:0] past_set_q;

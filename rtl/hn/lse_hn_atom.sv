@@ -1,4 +1,4 @@
-// Far atomics of the slice: operand entries, ALU pass requests and the ALU.
+// Far atomics of the home slice.
 module lse_hn_atom
   import lse_pkg::*;
   import lse_hn_pkg::*;
@@ -28,13 +28,13 @@ module lse_hn_atom
     output logic [Entries-1:0] ready,  // line and operand are in, the ALU pass can go
     output logic [Entries-1:0] busy,
 
-    // ALU pass: L+3 pass, L+4 slot line, L+4 queue room
-    input logic                                  l3_valid,
-    input entry_t                                l3_entry,
-    input pass_kind_e                            l3_kind,
-    input logic       [1:0][      DataWidth-1:0] slot_rd_data,
-    input logic       [1:0][GranulesPerBeat-1:0] slot_rd_poison,
-    input logic                                  hit_room,
+    // ALU pass requests
+    input logic                                               l3_valid,
+    input entry_t                                             l3_entry,
+    input pass_kind_e                                         l3_kind,
+    input logic       [BeatsPerLine-1:0][      DataWidth-1:0] slot_rd_data,
+    input logic       [BeatsPerLine-1:0][GranulesPerBeat-1:0] slot_rd_poison,
+    input logic                                               hit_room,
 
     // result, L+8
     output logic                          res_valid,

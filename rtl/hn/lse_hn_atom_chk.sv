@@ -1,4 +1,4 @@
-// Bound checker of the slice's atomic passes, operand entries, shared ports and partitions.
+// Bound checker of the slice's atomics and way partitions.
 module lse_hn_atom_chk
   import lse_pkg::*;
   import lse_hn_pkg::*;

@@ -1,4 +1,4 @@
-// Far-atomic ALU, one operation per cycle over a whole line.
+// Far-atomic ALU over a whole line.
 module lse_hn_atomic
   import lse_pkg::*;
 #(

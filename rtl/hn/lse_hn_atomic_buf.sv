@@ -1,4 +1,4 @@
-// Operand buffer for atomics, reserved before the DBIDResp is sent.
+// Operand buffer of the far atomics.
 module lse_hn_atomic_buf
   import lse_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Bound checker of the home slice: serialization, tracker counts and grant order.
+// Bound checker of the home slice.
 module lse_hn_chk
   import lse_pkg::*;
   import lse_hn_pkg::*;

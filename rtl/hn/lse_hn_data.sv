@@ -1,4 +1,4 @@
-// Entry and victim buffer data slots, fills, write data and DAT egress.
+// Data slots of the tracker entries and the victim buffer.
 module lse_hn_data
   import lse_pkg::*;
   import lse_hn_pkg::*;
@@ -41,16 +41,16 @@ module lse_hn_data
     output logic [Slots-1:0] busy,
 
     // cache line copied into an entry slot at L+7
-    input logic                             copy_valid,
-    input slot_t                            copy_slot,
-    input logic  [1:0][      DataWidth-1:0] copy_data,
-    input logic  [1:0][GranulesPerBeat-1:0] copy_poison,
+    input logic                                          copy_valid,
+    input slot_t                                         copy_slot,
+    input logic  [BeatsPerLine-1:0][      DataWidth-1:0] copy_data,
+    input logic  [BeatsPerLine-1:0][GranulesPerBeat-1:0] copy_poison,
 
     // line read by the pipeline for a cache install, data the next cycle
-    input  logic                             slot_rd_valid,
-    input  slot_t                            slot_rd_slot,
-    output logic  [1:0][      DataWidth-1:0] slot_rd_data,
-    output logic  [1:0][GranulesPerBeat-1:0] slot_rd_poison,
+    input  logic                                          slot_rd_valid,
+    input  slot_t                                         slot_rd_slot,
+    output logic  [BeatsPerLine-1:0][      DataWidth-1:0] slot_rd_data,
+    output logic  [BeatsPerLine-1:0][GranulesPerBeat-1:0] slot_rd_poison,
 
     // DAT egress
     output logic      dat_valid,
@@ -66,7 +66,7 @@ module lse_hn_data
   logic                                 job_ncb_q;
   logic                                 job_beat_q;
 
-  // SLOT RAMS, one per beat
+  // SLOT RAMS, ONE PER BEAT
   // The pipeline reads both beats of a slot at once and takes the read ports
   // from the sender in that cycle. A merge read goes before the sender too.
   logic                                 ram_rd_en;

@@ -1,4 +1,4 @@
-// Passes of the maintenance entry that rebuilds a filter way whose vector word failed.
+// Decision of the passes that rebuild a filter way.
 module lse_hn_decide_rebuild
   import lse_pkg::*;
   import lse_hn_pkg::*;

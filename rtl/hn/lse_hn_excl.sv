@@ -11,20 +11,20 @@ module lse_hn_excl
     input logic clk,
     input logic rst_n,
 
-    // exclusive read: entry (cluster, lpid) takes the line
+    // exclusive read, whose entry takes the line
     input logic       set_valid,
     input logic       set_unique,   // the read also made its requester unique
     input cidx_t      set_cluster,
     input lpid_t      set_lpid,
     input line_addr_t set_line,
 
-    // exclusive CleanUnique: pass when the entry holds the line
+    // exclusive CleanUnique check
     input logic       check_valid,
     input cidx_t      check_cluster,
     input lpid_t      check_lpid,
     input line_addr_t check_line,
 
-    // write or unique acquisition: clear the line in every entry but the requester's
+    // write or unique acquisition, which clears the line in the other entries
     input logic       clear_valid,
     input logic       clear_is_cluster,
     input cidx_t      clear_cluster,

@@ -1,4 +1,4 @@
-// Ingress queue whose head is a register, loaded from the queue or straight from the input.
+// Ingress queue with a registered head.
 module lse_hn_in_queue #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 4   // places, the head among them

@@ -148,7 +148,7 @@ module lse_hn_inject #(
   end
 
   // GENERATOR
-  // Xorshift64 step; the state never reaches zero, because zero seeds are replaced.
+  // Xorshift64 step. The state never reaches zero, because zero seeds are replaced.
   function automatic logic [63:0] xorshift(logic [63:0] state);
     logic [63:0] value;
     value = state ^ (state << 13);

@@ -1,4 +1,4 @@
-// Memory requests: ReadNoSnp fills and WriteNoSnpFull within per-port limits.
+// Memory requests of the home slice.
 module lse_hn_mem
   import lse_pkg::*;
   import lse_hn_pkg::*;

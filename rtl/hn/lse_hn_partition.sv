@@ -1,4 +1,4 @@
-// Way partitions of the system cache: source map, way masks and allowed ways.
+// Way partitions of the system cache.
 module lse_hn_partition
   import lse_pkg::*;
   import lse_hn_pkg::*;

@@ -1,4 +1,4 @@
-// Slice pipeline: pass arbiter, array lookups, decision and victim check.
+// Pipeline of the home slice.
 module lse_hn_pipe
   import lse_pkg::*;
   import lse_hn_pkg::*;
@@ -55,18 +55,18 @@ module lse_hn_pipe
     output action_t act,
 
     // slot read for cache installs
-    output logic                             slot_rd_valid,
-    output slot_t                            slot_rd_slot,
-    input  logic  [1:0][      DataWidth-1:0] slot_rd_data,
-    input  logic  [1:0][GranulesPerBeat-1:0] slot_rd_poison,
+    output logic                                          slot_rd_valid,
+    output slot_t                                         slot_rd_slot,
+    input  logic  [BeatsPerLine-1:0][      DataWidth-1:0] slot_rd_data,
+    input  logic  [BeatsPerLine-1:0][GranulesPerBeat-1:0] slot_rd_poison,
 
     // cache line copied into an entry slot
-    output logic                             copy_valid,
-    output slot_t                            copy_slot,
-    output logic  [1:0][      DataWidth-1:0] copy_data,
-    output logic  [1:0][GranulesPerBeat-1:0] copy_poison,
+    output logic                                          copy_valid,
+    output slot_t                                         copy_slot,
+    output logic  [BeatsPerLine-1:0][      DataWidth-1:0] copy_data,
+    output logic  [BeatsPerLine-1:0][GranulesPerBeat-1:0] copy_poison,
 
-    // atomics: the ALU pass at L+3, queue room at L+4 and the result at L+8
+    // atomic passes and results
     output logic                          atom_l3_valid,
     output entry_t                        atom_l3_entry,
     output pass_kind_e                    atom_l3_kind,

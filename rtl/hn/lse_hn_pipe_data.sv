@@ -1,4 +1,4 @@
-// Cache data reads, dirty victims, data errors and the line copy, L+4 to L+7.
+// Cache data side of the slice pipeline.
 module lse_hn_pipe_data
   import lse_pkg::*;
   import lse_hn_pkg::*;
@@ -88,8 +88,8 @@ module lse_hn_pipe_data
     // slot read for installs
     output logic                                          slot_rd_valid,
     output slot_t                                         slot_rd_slot,
-    input  logic  [             1:0][      DataWidth-1:0] slot_rd_data,
-    input  logic  [             1:0][GranulesPerBeat-1:0] slot_rd_poison,
+    input  logic  [BeatsPerLine-1:0][      DataWidth-1:0] slot_rd_data,
+    input  logic  [BeatsPerLine-1:0][GranulesPerBeat-1:0] slot_rd_poison,
     output logic  [   LineWidth-1:0]                      slot_line_q,
     output logic  [LineGranules-1:0]                      slot_poison_q,
 
@@ -105,14 +105,14 @@ module lse_hn_pipe_data
     input resp_err_e                     atom_err,
 
     // hit data and line copy
-    output logic                                 hit_room,
-    output logic                                 hit_valid,
-    output dat_flit_t                            hit_flit,
-    input  logic                                 hit_ready,
-    output logic                                 copy_valid,
-    output slot_t                                copy_slot,
-    output logic      [1:0][      DataWidth-1:0] copy_data,
-    output logic      [1:0][GranulesPerBeat-1:0] copy_poison
+    output logic                                              hit_room,
+    output logic                                              hit_valid,
+    output dat_flit_t                                         hit_flit,
+    input  logic                                              hit_ready,
+    output logic                                              copy_valid,
+    output slot_t                                             copy_slot,
+    output logic      [BeatsPerLine-1:0][      DataWidth-1:0] copy_data,
+    output logic      [BeatsPerLine-1:0][GranulesPerBeat-1:0] copy_poison
 );
 
   logic             dwb_allow;

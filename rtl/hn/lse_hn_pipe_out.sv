@@ -1,4 +1,4 @@
-// Hit data queue and line copies into slots, L+5 to L+7 of the slice pipeline.
+// Hit data queue and line copies of the slice pipeline.
 module lse_hn_pipe_out
   import lse_pkg::*;
   import lse_hn_pkg::*;
@@ -45,10 +45,10 @@ module lse_hn_pipe_out
     output dat_flit_t hit_flit,
     input  logic      hit_ready,
 
-    output logic                             copy_valid,
-    output slot_t                            copy_slot,
-    output logic  [1:0][      DataWidth-1:0] copy_data,
-    output logic  [1:0][GranulesPerBeat-1:0] copy_poison
+    output logic                                          copy_valid,
+    output slot_t                                         copy_slot,
+    output logic  [BeatsPerLine-1:0][      DataWidth-1:0] copy_data,
+    output logic  [BeatsPerLine-1:0][GranulesPerBeat-1:0] copy_poison
 );
 
   // HIT QUEUE

@@ -1,4 +1,4 @@
-// Victim choice of the system cache and the filter, with the way partitions and exclusive monitor.
+// Victim choice of the system cache and the snoop filter.
 module lse_hn_pipe_victim
   import lse_pkg::*;
   import lse_hn_pkg::*;

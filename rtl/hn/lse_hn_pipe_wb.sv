@@ -1,4 +1,4 @@
-// Array write-back and the action register at L+5, and the victim check.
+// Array write-back of the slice pipeline.
 module lse_hn_pipe_wb
   import lse_pkg::*;
   import lse_hn_pkg::*;

@@ -1,4 +1,4 @@
-// Tree pseudo-LRU over a power of two of ways, four register file banks by set.
+// Tree pseudo-LRU state of a home array.
 module lse_hn_plru #(
     parameter int unsigned Sets = 1024,
     parameter int unsigned Ways = 16,

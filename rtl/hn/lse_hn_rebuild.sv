@@ -1,4 +1,4 @@
-// Filter ways waiting for a rebuild, handed one line at a time to the maintenance entry.
+// Filter lines waiting for a rebuild.
 module lse_hn_rebuild
   import lse_pkg::*;
   import lse_hn_pkg::*;

@@ -1,4 +1,4 @@
-// Slice unit registers and the routing of page accesses to the arrays and map.
+// Unit registers of the home slice.
 module lse_hn_regs
   import lse_pkg::*;
   import lse_hn_pkg::*;

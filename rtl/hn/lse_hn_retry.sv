@@ -55,7 +55,7 @@ module lse_hn_retry
   assign req_is_pcrd_return = req_flit.opcode == REQ_PCRD_RETURN;
   assign req_needs_entry    = req_valid && !req_is_pcrd_return;
 
-  // CLASS MARGINS, one cycle ahead
+  // CLASS MARGINS, ONE CYCLE AHEAD
   // The sums are taken from the registered counters and compared with the
   // margins needed for up to two more consumed entries. The last cycle's
   // admission, grant and RetryAck are not in the counters the sums came from,
@@ -98,7 +98,7 @@ module lse_hn_retry
     end
   end
 
-  logic [QosClasses-1:0][Spare-1:0] fits_q;  // avail > others' shortfall + k
+  logic [QosClasses-1:0][Spare-1:0] fits_q;  // free entries over the others' shortfall plus k
   logic [QosClasses-1:0][Spare-1:0] fresh_q;  // the same, plus the held back grants
   logic [QosClasses-1:0]            short_q;  // class below its minimum
 

@@ -1,4 +1,4 @@
-// System cache data array, one line per RAM word with SECDED and poison per 64-bit granule.
+// System cache data array.
 module lse_hn_sc_data #(
     parameter int unsigned Sets = 1024,
     parameter bit Sweep = 1'b1,

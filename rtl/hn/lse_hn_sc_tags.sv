@@ -1,4 +1,4 @@
-// System cache tag array, a row of SECDED tag words per set, one per way, in four one-port banks.
+// System cache tag array.
 module lse_hn_sc_tags #(
     parameter int unsigned Sets = 1024,
     parameter int unsigned Ways = lse_pkg::ScWays,

@@ -1,4 +1,4 @@
-// Snoop filter array, a tag word and a vector word per way, each with its own SECDED code.
+// Snoop filter array.
 module lse_hn_sf_array #(
     parameter int unsigned Sets = lse_pkg::SfSets,
     parameter int unsigned Clusters = 16,

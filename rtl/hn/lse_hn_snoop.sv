@@ -1,4 +1,4 @@
-// Snoop engine: unicast SNP issue, response collection and forwarding order.
+// Snoop engine of the home slice.
 module lse_hn_snoop
   import lse_pkg::*;
   import lse_hn_pkg::*;

@@ -1,4 +1,4 @@
-// Victim buffer: lines on their way to memory, held in the CAM until accepted.
+// Victim buffer of lines on their way to memory.
 module lse_hn_vb
   import lse_pkg::*;
   import lse_hn_pkg::*;
