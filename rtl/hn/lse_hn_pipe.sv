@@ -284,7 +284,6 @@ module lse_hn_pipe
   logic                                       sc_data_wr_q;
   logic                                       sc_touch_q;
   way_t                                       sc_vic_way;
-  logic [           3:0]                      data_bank_busy;
 
   lse_hn_sc_tags #(
       .Sets(ScSets),
@@ -338,7 +337,7 @@ module lse_hn_pipe
       .clk            (clk),
       .rst_n          (rst_n),
       .sweep_done     (data_sweep_done),
-      .bank_busy      (data_bank_busy),
+      .bank_busy      (),
       .rd_valid       (data_rd_en),
       .rd_keep        (data_rd),
       .rd_set         (stage_q[4].req.line[ScSetWidth-1:0]),

@@ -22,13 +22,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/hn/lse_hn_decide.sv" -match "*'req'*"
 // Snoop answers are classified by their state bits, PassDirty comes with data only.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hn/lse_hn_snoop.sv" -match "*rsp_resp*"
 
-// The hazard check at issue makes data bank conflicts impossible, and hit
-// reads reserve their queue place at L+4, so these flags are never needed.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hn/lse_hn_pipe.sv" -match "*data_bank_busy*"
+// Hit reads reserve their queue place at L+4, so the queue's ready is never
+// needed, and its head is valid by the queue's own flag.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hn/lse_hn_pipe_out.sv" -match "*hit_fifo_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hn/lse_hn_pipe_out.sv" -match "*hit_head*"
 
-// Array results and counts that the slice does not use yet are left open.
+// Array results and counts that the slice does not use are left open. The hazard
+// check at issue makes data bank conflicts impossible, so the data array's busy
+// flags are among them.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/hn/lse_hn_pipe.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/hn/lse_hn_pipe_victim.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/hn/lse_hn_pipe_excl.sv"
