@@ -252,26 +252,26 @@ module lse_hn_sam
     hash_value = hn_sam_addr[10:8] ^ hn_sam_addr[13:11] ^ hn_sam_addr[16:14] ^ top_value;
   end
 
-  logic s1_valid_q;
-  logic [1:0] s1_region_hit_q;
-  logic s1_fold_1_q;
-  logic [1:0] s1_fold_2_q;
-  logic [2:0] s1_hash_q;
+  logic valid_s1;
+  logic [1:0] region_hit_s1;
+  logic fold_1_s1;
+  logic [1:0] fold_2_s1;
+  logic [2:0] hash_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
+      valid_s1 <= 1'b0;
     end else if (hn_sam_advance) begin
-      s1_valid_q <= hn_sam_valid;
+      valid_s1 <= hn_sam_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (hn_sam_advance && hn_sam_valid) begin
-      s1_region_hit_q <= region_hit;
-      s1_fold_1_q <= fold_1;
-      s1_fold_2_q <= fold_2;
-      s1_hash_q <= hash_value;
+      region_hit_s1 <= region_hit;
+      fold_1_s1 <= fold_1;
+      fold_2_s1 <= fold_2;
+      hash_s1 <= hash_value;
     end
   end
 
@@ -284,11 +284,11 @@ module lse_hn_sam
 
   always_comb begin
     case (stripe_count_q)
-      3'd2: stripe_index = {2'b00, s1_fold_1_q};
-      3'd3: stripe_index = Modulo3[s1_hash_q];
-      3'd4: stripe_index = {1'b0, s1_fold_2_q};
-      3'd5: stripe_index = Modulo5[s1_hash_q];
-      3'd6: stripe_index = Modulo6[s1_hash_q];
+      3'd2: stripe_index = {2'b00, fold_1_s1};
+      3'd3: stripe_index = Modulo3[hash_s1];
+      3'd4: stripe_index = {1'b0, fold_2_s1};
+      3'd5: stripe_index = Modulo5[hash_s1];
+      3'd6: stripe_index = Modulo6[hash_s1];
       default: stripe_index = '0;
     endcase
     stripe_port = '0;
@@ -298,11 +298,11 @@ module lse_hn_sam
   end
 
   always_comb begin
-    if (s1_region_hit_q[0]) begin
+    if (region_hit_s1[0]) begin
       target = region_target_q[0];
       port = region_port_q[0];
       port_valid = region_port_valid_q[0];
-    end else if (s1_region_hit_q[1]) begin
+    end else if (region_hit_s1[1]) begin
       target = region_target_q[1];
       port = region_port_q[1];
       port_valid = region_port_valid_q[1];
@@ -313,30 +313,30 @@ module lse_hn_sam
     end
   end
 
-  logic s2_valid_q;
-  node_id_t s2_target_q;
-  logic [PortWidth-1:0] s2_port_q;
-  logic s2_port_valid_q;
+  logic valid_s2;
+  node_id_t target_s2;
+  logic [PortWidth-1:0] port_s2;
+  logic port_valid_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
+      valid_s2 <= 1'b0;
     end else if (hn_sam_advance) begin
-      s2_valid_q <= s1_valid_q;
+      valid_s2 <= valid_s1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (hn_sam_advance && s1_valid_q) begin
-      s2_target_q <= target;
-      s2_port_q <= port;
-      s2_port_valid_q <= port_valid;
+    if (hn_sam_advance && valid_s1) begin
+      target_s2 <= target;
+      port_s2 <= port;
+      port_valid_s2 <= port_valid;
     end
   end
 
-  assign sam_hn_valid = s2_valid_q;
-  assign sam_hn_target = s2_target_q;
-  assign sam_hn_port = s2_port_q;
-  assign sam_hn_port_valid = s2_port_valid_q;
+  assign sam_hn_valid = valid_s2;
+  assign sam_hn_target = target_s2;
+  assign sam_hn_port = port_s2;
+  assign sam_hn_port_valid = port_valid_s2;
 
 endmodule
