@@ -33,10 +33,10 @@ module lse_hn_data
     output resp_e [Entries-1:0] wb_state,
 
     // write data towards memory, started by the memory requests
-    input logic     ncb_start,
-    input slot_t    ncb_slot,
-    input node_id_t ncb_tgt,
-    input dbid_t    ncb_dbid,
+    input logic     mem_data_start,
+    input slot_t    mem_data_slot,
+    input node_id_t mem_data_target,
+    input dbid_t    mem_data_dbid,
 
     output logic [Slots-1:0] busy,
 
@@ -63,7 +63,7 @@ module lse_hn_data
 
   logic                                 job_active_q;
   slot_t                                job_slot_q;
-  logic                                 job_ncb_q;
+  logic                                 job_mem_data_q;
   logic                                 job_beat_q;
 
   // SLOT RAMS, ONE PER BEAT
@@ -169,15 +169,15 @@ module lse_hn_data
   logic      [Entries-1:0][1:0] fill_beats_q;
   logic      [Entries-1:0][1:0] wr_beats_q;
   resp_e     [Entries-1:0]      wb_state_q;
-  logic      [Entries-1:0]      cd_pending_q;
-  logic      [  Slots-1:0]      cd_todo_q;
-  resp_e     [Entries-1:0]      cd_resp_q;
-  resp_err_e [Entries-1:0]      cd_err_q;
-  logic      [Entries-1:0]      cd_ack_q;
-  logic      [Entries-1:0]      cd_zero_q;
-  logic      [  Slots-1:0]      ncb_todo_q;
-  node_id_t  [  Slots-1:0]      ncb_tgt_q;
-  dbid_t     [  Slots-1:0]      ncb_dbid_q;
+  logic      [Entries-1:0]      comp_data_pending_q;
+  logic      [  Slots-1:0]      comp_data_todo_q;
+  resp_e     [Entries-1:0]      comp_data_resp_q;
+  resp_err_e [Entries-1:0]      comp_data_err_q;
+  logic      [Entries-1:0]      comp_data_ack_q;
+  logic      [Entries-1:0]      comp_data_zero_q;
+  logic      [  Slots-1:0]      mem_data_todo_q;
+  node_id_t  [  Slots-1:0]      mem_data_target_q;
+  dbid_t     [  Slots-1:0]      mem_data_dbid_q;
   logic                         fill_copy_q;  // a fill completed a pending copy
   entry_t                       fill_copy_entry_q;
 
@@ -198,8 +198,8 @@ module lse_hn_data
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       logic entry_take;
-      entry_take = in_take_open && in_slot == slot_t'(e) && !copy_pending_q[e];
-      fill_done[e] = entry_take && in_fill && fill_beats_q[e] == (2'b10 >> in_beat);
+      entry_take     = in_take_open && in_slot == slot_t'(e) && !copy_pending_q[e];
+      fill_done[e]   = entry_take && in_fill && fill_beats_q[e] == (2'b10 >> in_beat);
       wrdata_done[e] = entry_take && in_wrdata && wr_beats_q[e] == (2'b10 >> in_beat);
     end
   end
@@ -207,35 +207,36 @@ module lse_hn_data
   // SENDER
   // A job reads beat 0, then beat 1. It starts only while the output queue has
   // room for every beat already read, so a read never waits on the queue.
-  logic  [             Slots-1:0] cd_req;
-  logic  [             Slots-1:0] ncb_req;
+  logic  [             Slots-1:0] comp_data_req;
+  logic  [             Slots-1:0] mem_data_req;
   logic                           pick_valid;
   slot_t                          pick_slot;
-  logic                           pick_ncb;
+  logic                           pick_mem_data;
   logic  [$clog2(OutDepth+1)-1:0] out_count;
   logic  [                   1:0] reads_in_flight;
   logic                           room;
 
-  assign cd_req = cd_todo_q & ~((job_active_q && !job_ncb_q) ? Slots'(1) << job_slot_q : '0);
-  assign ncb_req = ncb_todo_q & ~copy_pending_q &
-      ~((job_active_q && job_ncb_q) ? Slots'(1) << job_slot_q : '0);
+  assign comp_data_req = comp_data_todo_q &
+      ~((job_active_q && !job_mem_data_q) ? Slots'(1) << job_slot_q : '0);
+  assign mem_data_req = mem_data_todo_q & ~copy_pending_q &
+      ~((job_active_q && job_mem_data_q) ? Slots'(1) << job_slot_q : '0);
 
   always_comb begin
-    pick_valid = 1'b0;
-    pick_slot  = '0;
-    pick_ncb   = 1'b0;
+    pick_valid    = 1'b0;
+    pick_slot     = '0;
+    pick_mem_data = 1'b0;
     for (int s = Slots - 1; s >= 0; s--) begin
-      if (ncb_req[s]) begin
-        pick_valid = 1'b1;
-        pick_slot  = slot_t'(s);
-        pick_ncb   = 1'b1;
+      if (mem_data_req[s]) begin
+        pick_valid    = 1'b1;
+        pick_slot     = slot_t'(s);
+        pick_mem_data = 1'b1;
       end
     end
     for (int s = Slots - 1; s >= 0; s--) begin
-      if (cd_req[s]) begin
-        pick_valid = 1'b1;
-        pick_slot  = slot_t'(s);
-        pick_ncb   = 1'b0;
+      if (comp_data_req[s]) begin
+        pick_valid    = 1'b1;
+        pick_slot     = slot_t'(s);
+        pick_mem_data = 1'b0;
       end
     end
   end
@@ -251,7 +252,7 @@ module lse_hn_data
   typedef struct packed {
     logic  valid;
     slot_t slot;
-    logic  ncb;
+    logic  mem_data;
     logic  beat;
   } rd_tag_t;
 
@@ -264,18 +265,18 @@ module lse_hn_data
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_active_q <= 1'b0;
-      job_slot_q   <= '0;
-      job_ncb_q    <= 1'b0;
-      job_beat_q   <= 1'b0;
-      rd1_q        <= '0;
-      rd2_q        <= '0;
+      job_active_q   <= 1'b0;
+      job_slot_q     <= '0;
+      job_mem_data_q <= 1'b0;
+      job_beat_q     <= 1'b0;
+      rd1_q          <= '0;
+      rd2_q          <= '0;
     end else begin
-      rd1_q.valid <= job_read;
-      rd1_q.slot  <= job_slot_q;
-      rd1_q.ncb   <= job_ncb_q;
-      rd1_q.beat  <= job_beat_q;
-      rd2_q       <= rd1_q;
+      rd1_q.valid    <= job_read;
+      rd1_q.slot     <= job_slot_q;
+      rd1_q.mem_data <= job_mem_data_q;
+      rd1_q.beat     <= job_beat_q;
+      rd2_q          <= rd1_q;
       if (job_active_q && (slot_rd_valid || merge_rd)) begin
         job_beat_q <= job_beat_q;
       end else if (job_active_q && !job_beat_q) begin
@@ -284,10 +285,10 @@ module lse_hn_data
         job_active_q <= 1'b0;
         job_beat_q   <= 1'b0;
       end else if (pick_valid && room) begin
-        job_active_q <= 1'b1;
-        job_slot_q   <= pick_slot;
-        job_ncb_q    <= pick_ncb;
-        job_beat_q   <= 1'b0;
+        job_active_q   <= 1'b1;
+        job_slot_q     <= pick_slot;
+        job_mem_data_q <= pick_mem_data;
+        job_beat_q     <= 1'b0;
       end
     end
   end
@@ -313,24 +314,24 @@ module lse_hn_data
     out_flit.byte_en  = '1;
     out_flit.poison   = rd2_data_q[DataWidth+:GranulesPerBeat];
     out_flit.data     = rd2_data_q[DataWidth-1:0];
-    if (rd2_q.ncb) begin
+    if (rd2_q.mem_data) begin
       if (32'(rd2_q.slot) < Slots) begin
-        out_flit.tgt_id = ncb_tgt_q[rd2_q.slot];
-        out_flit.txn_id = txn_id_t'(ncb_dbid_q[rd2_q.slot]);
+        out_flit.tgt_id = mem_data_target_q[rd2_q.slot];
+        out_flit.txn_id = txn_id_t'(mem_data_dbid_q[rd2_q.slot]);
       end
       out_flit.opcode = DAT_NON_COPY_BACK_WR_DATA;
     end else begin
-      out_flit.qos = entry_req[rd_entry].qos;
-      out_flit.tgt_id = entry_req[rd_entry].src_id;
-      out_flit.txn_id = entry_req[rd_entry].txn_id;
-      out_flit.opcode = DAT_COMP_DATA;
-      out_flit.resp = cd_resp_q[rd_entry];
-      out_flit.resp_err     = (rd2_data_q[WordWidth-1] && !cd_zero_q[rd_entry]) ? RESP_ERR_DERR :
-          cd_err_q[rd_entry];
-      out_flit.dbid = dbid_t'(rd_entry);
-      out_flit.comp_ack_req = cd_ack_q[rd_entry];
+      out_flit.qos      = entry_req[rd_entry].qos;
+      out_flit.tgt_id   = entry_req[rd_entry].src_id;
+      out_flit.txn_id   = entry_req[rd_entry].txn_id;
+      out_flit.opcode   = DAT_COMP_DATA;
+      out_flit.resp     = comp_data_resp_q[rd_entry];
+      out_flit.resp_err = comp_data_err_q[rd_entry];
+      if (rd2_data_q[WordWidth-1] && !comp_data_zero_q[rd_entry]) out_flit.resp_err = RESP_ERR_DERR;
+      out_flit.dbid         = dbid_t'(rd_entry);
+      out_flit.comp_ack_req = comp_data_ack_q[rd_entry];
       // error data is zero and poisoned
-      if (cd_zero_q[rd_entry]) begin
+      if (comp_data_zero_q[rd_entry]) begin
         out_flit.data   = '0;
         out_flit.poison = '1;
       end
@@ -360,33 +361,33 @@ module lse_hn_data
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_wait_q       <= '0;
-      fill_beats_q      <= '0;
-      wr_beats_q        <= '0;
-      wb_state_q        <= '0;
-      cd_pending_q      <= '0;
-      cd_todo_q         <= '0;
-      fill_copy_q       <= 1'b0;
-      fill_copy_entry_q <= '0;
-      cd_resp_q         <= '0;
-      cd_err_q          <= '0;
-      cd_ack_q          <= '0;
-      cd_zero_q         <= '0;
-      ncb_todo_q        <= '0;
-      ncb_tgt_q         <= '0;
-      ncb_dbid_q        <= '0;
+      fill_wait_q         <= '0;
+      fill_beats_q        <= '0;
+      wr_beats_q          <= '0;
+      wb_state_q          <= '0;
+      comp_data_pending_q <= '0;
+      comp_data_todo_q    <= '0;
+      fill_copy_q         <= 1'b0;
+      fill_copy_entry_q   <= '0;
+      comp_data_resp_q    <= '0;
+      comp_data_err_q     <= '0;
+      comp_data_ack_q     <= '0;
+      comp_data_zero_q    <= '0;
+      mem_data_todo_q     <= '0;
+      mem_data_target_q   <= '0;
+      mem_data_dbid_q     <= '0;
     end else begin
-      if (job_last && !job_ncb_q) cd_todo_q[job_slot_q] <= 1'b0;
-      if (job_last && job_ncb_q) ncb_todo_q[job_slot_q] <= 1'b0;
+      if (job_last && !job_mem_data_q) comp_data_todo_q[job_slot_q] <= 1'b0;
+      if (job_last && job_mem_data_q) mem_data_todo_q[job_slot_q] <= 1'b0;
 
       // The copy that waited for a fill starts a cycle after the last beat,
       // from registers, to keep the decode of the DAT head off the copy
       // vectors. The pending flag keeps the entry busy meanwhile.
-      fill_copy_q       <= in_take && in_fill && in_last && cd_pending_q[in_entry];
+      fill_copy_q       <= in_take && in_fill && in_last && comp_data_pending_q[in_entry];
       fill_copy_entry_q <= in_entry;
       if (fill_copy_q) begin
-        cd_pending_q[fill_copy_entry_q]       <= 1'b0;
-        cd_todo_q[slot_t'(fill_copy_entry_q)] <= 1'b1;
+        comp_data_pending_q[fill_copy_entry_q]       <= 1'b0;
+        comp_data_todo_q[slot_t'(fill_copy_entry_q)] <= 1'b1;
       end
 
       if (in_take && in_fill) begin
@@ -402,28 +403,28 @@ module lse_hn_data
         if (in_last) wr_beats_q[in_entry] <= '0;
       end
 
-      if (ncb_start) begin
-        ncb_todo_q[ncb_slot] <= 1'b1;
-        ncb_tgt_q[ncb_slot]  <= ncb_tgt;
-        ncb_dbid_q[ncb_slot] <= ncb_dbid;
+      if (mem_data_start) begin
+        mem_data_todo_q[mem_data_slot]   <= 1'b1;
+        mem_data_target_q[mem_data_slot] <= mem_data_target;
+        mem_data_dbid_q[mem_data_slot]   <= mem_data_dbid;
       end
 
       if (act.valid && act.fill) fill_wait_q[act.entry] <= 1'b1;
       if (act.valid && act.send) begin
-        cd_resp_q[act.entry] <= act.send_resp;
-        cd_err_q[act.entry]  <= act.send_err;
-        cd_ack_q[act.entry]  <= act.send_ack_req;
-        cd_zero_q[act.entry] <= act.send_zero;
-        if (act.send_now) cd_todo_q[slot_t'(act.entry)] <= 1'b1;
-        else cd_pending_q[act.entry] <= 1'b1;
+        comp_data_resp_q[act.entry] <= act.send_resp;
+        comp_data_err_q[act.entry]  <= act.send_err;
+        comp_data_ack_q[act.entry]  <= act.send_ack_req;
+        comp_data_zero_q[act.entry] <= act.send_zero;
+        if (act.send_now) comp_data_todo_q[slot_t'(act.entry)] <= 1'b1;
+        else comp_data_pending_q[act.entry] <= 1'b1;
       end
     end
   end
 
   always_comb begin
-    busy = cd_todo_q | ncb_todo_q | copy_pending_q;
+    busy = comp_data_todo_q | mem_data_todo_q | copy_pending_q;
     for (int e = 0; e < Entries; e++) begin
-      if (fill_wait_q[e] || cd_pending_q[e] || wr_beats_q[e] != '0) busy[e] = 1'b1;
+      if (fill_wait_q[e] || comp_data_pending_q[e] || wr_beats_q[e] != '0) busy[e] = 1'b1;
     end
   end
 

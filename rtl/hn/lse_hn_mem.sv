@@ -32,10 +32,10 @@ module lse_hn_mem
     input node_id_t comp_src,
     input dbid_t    comp_dbid,
 
-    output logic     ncb_start,
-    output slot_t    ncb_slot,
-    output node_id_t ncb_tgt,
-    output dbid_t    ncb_dbid,
+    output logic     mem_data_start,
+    output slot_t    mem_data_slot,
+    output node_id_t mem_data_target,
+    output dbid_t    mem_data_dbid,
 
     output logic [Slots-1:0] busy,
     output logic [MaxMemPorts-1:0][LimitWidth-1:0] reads_out,
@@ -330,10 +330,10 @@ module lse_hn_mem
     end
   end
 
-  assign ncb_start = comp_valid && comp_wait;
-  assign ncb_slot  = comp_slot;
-  assign ncb_tgt   = comp_src;
-  assign ncb_dbid  = comp_dbid;
+  assign mem_data_start  = comp_valid && comp_wait;
+  assign mem_data_slot   = comp_slot;
+  assign mem_data_target = comp_src;
+  assign mem_data_dbid   = comp_dbid;
 
   always_comb begin
     busy = wr_todo_q | wr_wait_q;

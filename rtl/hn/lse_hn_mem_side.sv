@@ -69,10 +69,10 @@ module lse_hn_mem_side
     output cfg_rsp_t                                           sam_cfg_rsp
 );
 
-  logic     ncb_start;
-  slot_t    ncb_slot;
-  node_id_t ncb_tgt;
-  dbid_t    ncb_dbid;
+  logic     mem_data_start;
+  slot_t    mem_data_slot;
+  node_id_t mem_data_target;
+  dbid_t    mem_data_dbid;
   logic     vb_mem_write_valid;
   vb_t      vb_mem_write_idx;
 
@@ -101,10 +101,10 @@ module lse_hn_mem_side
       .fill_done(fill_done),
       .wrdata_done(wrdata_done),
       .wb_state(entry_wb_state),
-      .ncb_start(ncb_start),
-      .ncb_slot(ncb_slot),
-      .ncb_tgt(ncb_tgt),
-      .ncb_dbid(ncb_dbid),
+      .mem_data_start(mem_data_start),
+      .mem_data_slot(mem_data_slot),
+      .mem_data_target(mem_data_target),
+      .mem_data_dbid(mem_data_dbid),
       .busy(data_busy),
       .copy_valid(copy_valid),
       .copy_slot(copy_slot),
@@ -143,10 +143,10 @@ module lse_hn_mem_side
       .comp_slot      (slot_t'(rsp_in_q.flit.txn_id)),
       .comp_src       (rsp_in_q.flit.src_id),
       .comp_dbid      (rsp_in_q.flit.dbid),
-      .ncb_start      (ncb_start),
-      .ncb_slot       (ncb_slot),
-      .ncb_tgt        (ncb_tgt),
-      .ncb_dbid       (ncb_dbid),
+      .mem_data_start (mem_data_start),
+      .mem_data_slot  (mem_data_slot),
+      .mem_data_target(mem_data_target),
+      .mem_data_dbid  (mem_data_dbid),
       .busy           (mem_busy),
       .reads_out      (reads_out),
       .writes_out     (writes_out),
