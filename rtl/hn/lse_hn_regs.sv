@@ -90,17 +90,12 @@ module lse_hn_regs
   // OWN REGISTERS
   logic            own;
   logic            own_write;
-  logic     [31:0] write_mask;
   logic     [31:0] protocol_count_q;
   cfg_rsp_t        own_rsp_q;
   logic     [31:0] read_value;
 
   assign own       = page_cfg_req.valid && !in_sam && !in_tags && !in_data && !in_sf && !in_part;
   assign own_write = own && page_cfg_req.write;
-
-  always_comb begin
-    for (int i = 0; i < 4; i++) write_mask[8*i+:8] = {8{page_cfg_req.strb[i]}};
-  end
 
   always_comb begin
     read_value = '0;
@@ -176,8 +171,5 @@ module lse_hn_regs
       (sam_cfg_rsp.valid ? sam_cfg_rsp.rdata : '0) | (tags_cfg_rsp.valid ? tags_cfg_rsp.rdata : '0) |
       (data_cfg_rsp.valid ? data_cfg_rsp.rdata : '0) | (sf_cfg_rsp.valid ? sf_cfg_rsp.rdata : '0) |
       (part_cfg_rsp.valid ? part_cfg_rsp.rdata : '0);
-
-  logic unused;
-  assign unused = ^write_mask;
 
 endmodule
