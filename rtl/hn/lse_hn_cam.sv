@@ -94,23 +94,31 @@ module lse_hn_cam
   // blocked on it then take their turn. The maintenance entry takes only a
   // rebuild-pending line, which is never a victim, so its allocation ends a
   // reservation of that line instead of waiting on it.
-  logic reserve_moved;
+  logic               reserve_moved;
+  logic               alloc_maint;
+  logic [Entries-1:0] reserve_left;  // ended by its own entry
 
   assign reserve_moved = reserve_valid && reserve_q[reserve_entry] &&
       reserve_way_q[reserve_entry] == reserve_way && victim_line_q[reserve_entry] != reserve_line;
+  assign alloc_maint = alloc_entry == entry_t'(Entries - 1);
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      reserve_end[e] = reserve_q[e] &&
+      reserve_left[e] = reserve_q[e] &&
           ((unreserve_valid && unreserve_entry == entry_t'(e)) ||
            (retire_valid && retire_entry == entry_t'(e)) ||
            (claim_valid && claim_entry == entry_t'(e) && claim_line != victim_line_q[e]) ||
-           (reserve_moved && reserve_entry == entry_t'(e)) ||
-           (alloc_valid && alloc_entry == entry_t'(Entries - 1) && alloc_line == victim_line_q[e]));
+           (reserve_moved && reserve_entry == entry_t'(e)));
+      reserve_end[e] = reserve_left[e] ||
+          (reserve_q[e] && alloc_valid && alloc_maint && alloc_line == victim_line_q[e]);
     end
   end
 
   // ALLOCATION COMPARE
+  // The results are used only with an allocation, so they leave out
+  // alloc_valid, which settles late behind the admission. The reservation hit
+  // therefore takes the maintenance entry's end of a reservation from
+  // alloc_maint rather than from reserve_end.
   logic   [Entries-1:0] tail_hit;
   logic   [Entries-1:0] victim_hit;
   logic   [Entries-1:0] reserve_hit;
@@ -136,7 +144,8 @@ module lse_hn_cam
     for (int e = 0; e < Entries; e++) begin
       tail_hit[e]    = entry_valid[e] && tail_q[e] && line_q[e] == alloc_line;
       victim_hit[e]  = victim_valid_q[e] && victim_line_q[e] == alloc_line;
-      reserve_hit[e] = reserve_q[e] && !reserve_end[e] && victim_line_q[e] == alloc_line;
+      reserve_hit[e] = reserve_q[e] && !reserve_left[e] && !alloc_maint &&
+          victim_line_q[e] == alloc_line;
       if (tail_hit[e]) begin
         tail_any = 1'b1;
         tail_idx |= entry_t'(e);
