@@ -94,8 +94,8 @@ module lse_hn_channels
   end
 
   // PARITY
-  // A bad header is used as received and recorded, a bad data byte poisons
-  // its granule.
+  // A flit with a bad header is recorded and used as received. A bad data
+  // byte poisons its granule.
 
   assign req_hdr_bad = req_q_valid && req_pop && req_hdr_parity(req_q_flit) != req_q_flit.hdr_par;
   assign rsp_hdr_bad = rsp_in_q.valid && rsp_hdr_parity(rsp_in_q.flit) != rsp_in_q.flit.hdr_par;
@@ -250,8 +250,8 @@ module lse_hn_channels
   assign dat_unknown = dat_unknown_head && dat_pop;
 
   // RSP EGRESS
-  // RetryAck and PCrdGrant wait in their own queue so REQ ingress never waits
-  // on entry responses.
+  // RetryAck and PCrdGrant wait in their own queue, so that REQ ingress never
+  // waits on entry responses.
   logic      retry_q_valid;
   rsp_flit_t retry_q_flit;
   logic      retry_q_pop;

@@ -425,7 +425,8 @@ module lse_hn_req_side
 
   // The start is registered, because the unit busy flags and the walker
   // state otherwise lead the tracker's allocation and CAM. A start a cycle
-  // late is safe: the walker's poison wait also waits for the allocation.
+  // late is safe, because the walker's poison wait also waits for the
+  // allocation.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) maint_start <= 1'b0;
     else maint_start <= rebuild_valid && !poison_busy && !unit_busy[Entries-1];

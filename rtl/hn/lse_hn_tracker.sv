@@ -274,7 +274,8 @@ module lse_hn_tracker
       .waiters       ()
   );
 
-  // Admission counts guarantee a free entry, free_found_q only guards reset.
+  // The class counts keep a free entry for every admission, and free_found_q
+  // only matters after the reset.
   assign alloc_fire = req_valid && !maint_alloc && !new_is_pcrd && admit && free_found_q;
   assign req_pop = req_valid && !maint_alloc && !stall && (new_is_pcrd || !admit || free_found_q);
 
