@@ -286,7 +286,10 @@ is the same at ``c98465a`` and ``5ffa96a``. The cluster port and the memory
 port were split into submodules after ``c98465a`` with their behaviour
 kept, and their netlists at ``5ffa96a`` have the same figures as before.
 The misc node now poisons the data it returns for an atomic at an unmapped
-address. The area includes the macros.
+address. The slice rows at ``bf3d4c9`` came out with the same figures on
+the unchanged RTL of ``93d99c4``, the large slice on two threads and the
+small one on one, and the slice rows at ``3848180`` ran on one thread. The
+area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -388,30 +391,6 @@ address. The area includes the macros.
      - 10.6
      - pass (setup under 150 ps)
    * - ``lse_hn_slice_small``
-     - ``5ffa96a``
-     - 312,918
-     - 358,285
-     - 66,524
-     - 162
-     - 146.6
-     - 78
-     - 599.7
-     - 10.3
-     - 4.6
-     - pass (setup under 150 ps)
-   * - ``lse_hn_slice_large``
-     - ``5ffa96a``
-     - 395,879
-     - 611,329
-     - 82,846
-     - 198
-     - 98.8
-     - 44
-     - 627.1
-     - 10.3
-     - 4.6
-     - pass (setup under 150 ps)
-   * - ``lse_hn_slice_small``
      - ``bf3d4c9``
      - 328,538
      - 360,217
@@ -435,6 +414,30 @@ address. The area includes the macros.
      - 10.3
      - 5.9
      - fail (setup)
+   * - ``lse_hn_slice_small``
+     - ``3848180``
+     - 328,360
+     - 360,229
+     - 67,388
+     - 162
+     - -76.7
+     - 27
+     - 686.7
+     - 10.3
+     - 5.4
+     - fail (setup)
+   * - ``lse_hn_slice_large``
+     - ``3848180``
+     - 407,525
+     - 612,841
+     - 83,710
+     - 198
+     - 104.7
+     - 85
+     - 677.0
+     - 10.3
+     - 7.4
+     - pass (setup under 150 ps)
    * - ``lse_hn_atomic``
      - ``d633743``
      - 15,179
@@ -498,25 +501,32 @@ address. The area includes the macros.
 
 Setup misses 150 ps in these places:
 
-- ``lse_hn_slice_large`` at ``bf3d4c9`` (-48.5 ps), from the head of the REQ
-  ingress queue (``u_channels.u_req_queue.head_q``) through the allocation
-  into a tracker pass request (``u_req_side.u_tracker.pass_req_q``), 31
-  levels. The small slice of the same RTL meets by 150.7 ps, with its worst
-  path from the tag sweep's done flag into the same pass requests.
-- ``lse_hn_slice_large`` (98.8 ps), from the filter's clean hit flags
-  (``u_req_side.u_pipe.u_sf.res_hit_clean``) through the decision to the
-  filter write-back's vector enables
-  (``u_req_side.u_pipe.u_decide.u_wb.base_vec_en_q``), about 40 cells with
-  nets of 22 to 66 loads. Thirty ends lie under 150 ps. All but six of them,
-  in the tracker's retry queues, start at the same flags and end in the
-  write-back bank and filter write, the cache victim way, the data side's keep
-  flag or the victim buffer's free flag.
-- ``lse_hn_slice_small`` (146.6 ps), from the retry unit's registered consume
-  flag (``u_req_side.u_tracker.u_retry.consume_q``) through the admission
-  decision into a grant queue
-  (``u_req_side.u_tracker.u_retry.g_queue[1].u_queue``), 38 cells. The 42 ends
-  under 150 ps all lie on this path. At ``c98465a`` the same slice met by
-  172.8 ps.
+- ``lse_hn_slice_small`` at ``3848180`` (-76.7 ps), from the pipe's issue
+  stage (``u_req_side.u_pipe.u_issue.stage_q``) through the lookup into the
+  data side's read line (``u_req_side.u_pipe.u_data_side.dread_line_q``), 39
+  levels. Of the 79 ends under 150 ps, 37 miss, all from the issue stage
+  into the read line and the decision's action. The other ends under 150 ps
+  lie in the write-back's vector enables and the tracker's grant queues. The
+  same run on the RTL before the CAM change (``93d99c4``) met by 150.7 ps,
+  with the read line at 226.1 ps, so the CAM change moved the tool's trade
+  of slack for area in the pipe rather than lengthening the path.
+- ``lse_hn_slice_large`` at ``3848180`` (104.7 ps), from the head of the DAT
+  queue (``u_channels.u_dat_queue.head_q``) through the DAT decode into the
+  snoop engine's victim wait flags (``u_req_side.u_snoop.vwait_q``), 33
+  levels. Of the 52 ends under 150 ps, 45 lie on this path. The others run
+  from the filter's double-bit tag flags into the cache victim way and the
+  victim buffer's free flag (``u_mem_side.u_vb.avail_q``), from the snoop
+  wait flags into the write-back's victim check, and within a grant queue.
+  No tracker pass request is among the 200 worst ends.
+- ``lse_hn_slice_large`` at ``bf3d4c9`` (-48.5 ps), from the QoS class of
+  the REQ queue head (``u_channels.u_req_queue.head_q``) through the class
+  admission and the allocation's valid flag into the CAM, where the
+  maintenance entry's end of a reservation gated the reservation hit, and
+  from there through the block decision into a tracker pass request
+  (``u_req_side.u_tracker.pass_req_q``), 31 levels. The small slice of the
+  same RTL met by 150.7 ps, with its worst path from the tag sweep's done
+  flag into the same pass requests. The CAM change (Paths reworked in the
+  RTL) removed the path.
 - ``lse_misc_node_large`` (63.1 ps), from the DVM table's send flags
   (``u_dvm.to_send_q``) through a priority chain over the clusters into the
   egress SNP register (``u_egress.snp_q``) and back into the send flags.
@@ -611,6 +621,11 @@ otherwise.
   flags apart and merges them per way after the registers. The pass
   arbiter's write-back bank mask comes from registers of its own.
 - A copy that waited for a fill starts a cycle after the last beat.
+- The CAM's reservation hit for an allocation leaves out the allocation's
+  valid flag, which settles behind the class admission. The results of the
+  compare are used only with an allocation, so the hit tests for the
+  maintenance entry directly, where it used to test the end of the
+  reservation, which carries the valid flag.
 
 A bank of the large slice's data array spans two rows of macros, and it is
 built as two RAMs with their own address and enable, so that no gate drives
