@@ -21,6 +21,7 @@ module lse_hn_cam
 
     // allocation compare
     input  logic       alloc_valid,
+    input  logic       alloc_maint,     // the maintenance entry allocates
     input  entry_t     alloc_entry,
     input  line_addr_t alloc_line,
     output logic       alloc_sleep,     // behind the tail of its line
@@ -95,12 +96,10 @@ module lse_hn_cam
   // rebuild-pending line, which is never a victim, so its allocation ends a
   // reservation of that line instead of waiting on it.
   logic               reserve_moved;
-  logic               alloc_maint;
   logic [Entries-1:0] reserve_left;  // ended by its own entry
 
   assign reserve_moved = reserve_valid && reserve_q[reserve_entry] &&
       reserve_way_q[reserve_entry] == reserve_way && victim_line_q[reserve_entry] != reserve_line;
-  assign alloc_maint = alloc_entry == entry_t'(Entries - 1);
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin

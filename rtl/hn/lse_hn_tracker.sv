@@ -328,6 +328,7 @@ module lse_hn_tracker
       .entry_block_resv(block_resv_q),
       .entry_block_idx(block_idx_q),
       .alloc_valid    (alloc_fire || maint_alloc),
+      .alloc_maint    (maint_alloc),
       .alloc_entry    (alloc_idx),
       .alloc_line     (maint_alloc ? maint_line : new_req.line),
       .alloc_sleep    (alloc_sleep),
