@@ -374,10 +374,9 @@ synthesis runs, and rows 28 and 30 are still partly open.
      - medium
      - The small slice met by 150.7 ps on the RTL of commit bf3d4c9, with
        the worst path elsewhere, and the large slice missed by 48.5 ps on a
-       path from the REQ queue head. After the CAM change of commit 3848180
-       the large slice meets by 104.7 ps, and the small one misses by
-       76.7 ps from the issue stage into the data side (Implementation,
-       Results).
+       path from the REQ queue head. After the CAM change of commit b22fc89
+       the large slice meets by 134.7 ps and the small one by 69.3 ps, both
+       under the 150 ps margin (Implementation, Results).
      - ``model_isolated_forward`` run alone with ``+seed=2`` or ``+seed=3``
        (not in CI); the
        purge waits of ``broadcast_isolated_write_partial`` and the atomic

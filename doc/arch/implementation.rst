@@ -288,7 +288,7 @@ kept, and their netlists at ``5ffa96a`` have the same figures as before.
 The misc node now poisons the data it returns for an atomic at an unmapped
 address. The slice rows at ``bf3d4c9`` came out with the same figures on
 the unchanged RTL of ``93d99c4``, the large slice on two threads and the
-small one on one, and the slice rows at ``3848180`` ran on one thread. The
+small one on one, and the slice rows at ``b22fc89`` ran on two threads. The
 area includes the macros.
 
 .. list-table::
@@ -415,28 +415,28 @@ area includes the macros.
      - 5.9
      - fail (setup)
    * - ``lse_hn_slice_small``
-     - ``3848180``
-     - 328,360
-     - 360,229
+     - ``b22fc89``
+     - 327,861
+     - 360,209
      - 67,388
      - 162
-     - -76.7
-     - 27
-     - 686.7
+     - 69.3
+     - 89
+     - 719.2
      - 10.3
-     - 5.4
-     - fail (setup)
+     - 4.3
+     - pass (setup under 150 ps)
    * - ``lse_hn_slice_large``
-     - ``3848180``
-     - 407,525
-     - 612,841
+     - ``b22fc89``
+     - 408,206
+     - 612,884
      - 83,710
      - 198
-     - 104.7
-     - 85
-     - 677.0
+     - 134.7
+     - 34
+     - 638.6
      - 10.3
-     - 7.4
+     - 6.2
      - pass (setup under 150 ps)
    * - ``lse_hn_atomic``
      - ``d633743``
@@ -501,23 +501,17 @@ area includes the macros.
 
 Setup misses 150 ps in these places:
 
-- ``lse_hn_slice_small`` at ``3848180`` (-76.7 ps), from the pipe's issue
-  stage (``u_req_side.u_pipe.u_issue.stage_q``) through the lookup into the
-  data side's read line (``u_req_side.u_pipe.u_data_side.dread_line_q``), 39
-  levels. Of the 79 ends under 150 ps, 37 miss, all from the issue stage
-  into the read line and the decision's action. The other ends under 150 ps
-  lie in the write-back's vector enables and the tracker's grant queues. The
-  same run on the RTL before the CAM change (``93d99c4``) met by 150.7 ps,
-  with the read line at 226.1 ps, so the CAM change moved the tool's trade
-  of slack for area in the pipe rather than lengthening the path.
-- ``lse_hn_slice_large`` at ``3848180`` (104.7 ps), from the head of the DAT
-  queue (``u_channels.u_dat_queue.head_q``) through the DAT decode into the
-  snoop engine's victim wait flags (``u_req_side.u_snoop.vwait_q``), 33
-  levels. Of the 52 ends under 150 ps, 45 lie on this path. The others run
-  from the filter's double-bit tag flags into the cache victim way and the
-  victim buffer's free flag (``u_mem_side.u_vb.avail_q``), from the snoop
-  wait flags into the write-back's victim check, and within a grant queue.
-  No tracker pass request is among the 200 worst ends.
+- ``lse_hn_slice_small`` at ``b22fc89`` (69.3 ps), from the maintenance
+  entry's valid flag (``u_req_side.u_tracker.valid_q[63]``) through the
+  maintenance allocation and the CAM's allocation compare into the victim
+  check result (``u_req_side.u_pipe.u_decide.u_wb.vres_busy_q``), 30
+  levels. Six ends lie under 150 ps, the others in the retry unit's owed
+  count (111.3 ps) and in the decision's action from the issue stage
+  (129.8 ps).
+- ``lse_hn_slice_large`` at ``b22fc89`` (134.7 ps), from the retry unit's
+  consume flag (``u_req_side.u_tracker.u_retry.consume_q``) into a grant
+  queue count, 40 levels, the only three ends under 150 ps. The tracker's
+  pass requests meet by 200.1 ps, from the victim check result.
 - ``lse_hn_slice_large`` at ``bf3d4c9`` (-48.5 ps), from the QoS class of
   the REQ queue head (``u_channels.u_req_queue.head_q``) through the class
   admission and the allocation's valid flag into the CAM, where the
@@ -526,7 +520,11 @@ Setup misses 150 ps in these places:
   (``u_req_side.u_tracker.pass_req_q``), 31 levels. The small slice of the
   same RTL met by 150.7 ps, with its worst path from the tag sweep's done
   flag into the same pass requests. The CAM change (Paths reworked in the
-  RTL) removed the path.
+  RTL) removed the path. Its first form (``3848180``), which found the
+  maintenance entry by comparing the allocated entry, gave 104.7 ps in the
+  large slice, from the DAT queue head into the snoop engine's victim wait
+  flags, and -76.7 ps in the small one, from the issue stage into the data
+  side's read line, which met by 226.1 ps on the RTL before.
 - ``lse_misc_node_large`` (63.1 ps), from the DVM table's send flags
   (``u_dvm.to_send_q``) through a priority chain over the clusters into the
   egress SNP register (``u_egress.snp_q``) and back into the send flags.
@@ -623,8 +621,8 @@ otherwise.
 - A copy that waited for a fill starts a cycle after the last beat.
 - The CAM's reservation hit for an allocation leaves out the allocation's
   valid flag, which settles behind the class admission. The results of the
-  compare are used only with an allocation, so the hit tests for the
-  maintenance entry directly, where it used to test the end of the
+  compare are used only with an allocation, so the hit tests the tracker's
+  maintenance allocation flag, where it used to test the end of the
   reservation, which carries the valid flag.
 
 A bank of the large slice's data array spans two rows of macros, and it is
