@@ -288,8 +288,8 @@ kept, and their netlists at ``5ffa96a`` have the same figures as before.
 The misc node now poisons the data it returns for an atomic at an unmapped
 address. The slice rows at ``bf3d4c9`` came out with the same figures on
 the unchanged RTL of ``93d99c4``, the large slice on two threads and the
-small one on one, and the slice rows at ``b22fc89`` ran on two threads. The
-area includes the macros.
+small one on one. At ``b22fc89`` the slices ran on two threads and the
+small build on one. The area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -487,17 +487,17 @@ area includes the macros.
      - -1.6
      - fail (hold)
    * - ``lse_noc_small``
-     - ``5ffa96a``
-     - 1,710,355
-     - 886,994
-     - 378,161
+     - ``b22fc89``
+     - 1,742,682
+     - 890,827
+     - 379,889
      - 391
-     - 18.4
-     - 28
-     - 652.0
+     - -32.4
+     - 19
+     - 667.7
      - 15.4
      - -10.2
-     - fail (hold, setup under 150 ps)
+     - fail (setup, hold)
 
 Setup misses 150 ps in these places:
 
@@ -531,17 +531,21 @@ Setup misses 150 ps in these places:
   Ten ends lie under 150 ps, all from these flags. At ``c98465a`` the node
   met by 167.5 ps, and the DVM table and the egress have changed only in
   their comments since.
-- ``lse_noc_small`` (18.4 ps), on the same retry path in the slice at port 1
-  of crosspoint 0, into a grant queue count, 43 cells. All 200 ends of the
-  report lie under 150 ps: 56 in that tracker's retry unit (18.4 ps to
-  77.6 ps), 127 in the request table of the cluster port at port 0 of
-  crosspoint 1, from the read pointer of its RSP buffer
-  (``u_buffers.u_xp_rsp_fifo.rd_ptr_q`` to ``u_upstream.u_req_table.entry_q``,
-  28.9 ps to 104.2 ps), and 17 in the grant tables of two cluster ports
-  (91.8 ps to 102.9 ps). No end of an I/O bridge is among them. The
-  estimate's latest path runs in an I/O bridge, from its resend flags to the
-  REQ output register (``u_req.resend_q`` to ``u_req.req_flit_q``), and meets
-  by 28 ps.
+- ``lse_noc_small`` at ``b22fc89`` (-32.4 ps), in the retry unit of the
+  slice at port 1 of crosspoint 0, from its consume flag
+  (``u_req_side.u_tracker.u_retry.consume_q``) into the storage of a grant
+  queue, 43 levels. Twelve ends miss, all on this path. All 200 ends of the
+  report lie under 150 ps, at most 95.1 ps: 18 in that retry unit and 182
+  in the request tables of the cluster ports, from the read pointer of
+  their RSP buffer (``u_buffers.u_xp_rsp_fifo.rd_ptr_q``, 6.1 ps to
+  95.1 ps) or from the grant table's proxy slots
+  (``u_upstream.u_grant_table.proxy_slot_q``, 16.9 ps to 63.6 ps). No
+  tracker pass request is among them. The estimate's latest path runs in
+  the slice at port 1 of crosspoint 3, from the maintenance entry's valid
+  flag into the victim check result, and meets by 19 ps. At ``5ffa96a`` the
+  build met by 18.4 ps on the same retry path, and at ``5d25141``, the RTL
+  of ``3848180`` with comments changed, it missed by 90.1 ps in the grant
+  table of a cluster port, from its REQ buffer's read pointer.
 
 The whole small build at ``d633743``, before the change to the I/O bridge's
 splitter (Paths reworked in the RTL), missed setup by 3.0 ps in the grant
