@@ -286,7 +286,10 @@ is the same at ``c98465a`` and ``5ffa96a``. The cluster port and the memory
 port were split into submodules after ``c98465a`` with their behaviour
 kept, and their netlists at ``5ffa96a`` have the same figures as before.
 The misc node now poisons the data it returns for an atomic at an unmapped
-address. The area includes the macros.
+address. The slice rows at ``bf3d4c9`` came out with the same figures on
+the unchanged RTL of ``93d99c4``, the large slice on two threads and the
+small one on one. At ``b22fc89`` the slices ran on two threads and the
+small build on one. The area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -388,30 +391,6 @@ address. The area includes the macros.
      - 10.6
      - pass (setup under 150 ps)
    * - ``lse_hn_slice_small``
-     - ``5ffa96a``
-     - 312,918
-     - 358,285
-     - 66,524
-     - 162
-     - 146.6
-     - 78
-     - 599.7
-     - 10.3
-     - 4.6
-     - pass (setup under 150 ps)
-   * - ``lse_hn_slice_large``
-     - ``5ffa96a``
-     - 395,879
-     - 611,329
-     - 82,846
-     - 198
-     - 98.8
-     - 44
-     - 627.1
-     - 10.3
-     - 4.6
-     - pass (setup under 150 ps)
-   * - ``lse_hn_slice_small``
      - ``bf3d4c9``
      - 328,538
      - 360,217
@@ -435,6 +414,30 @@ address. The area includes the macros.
      - 10.3
      - 5.9
      - fail (setup)
+   * - ``lse_hn_slice_small``
+     - ``b22fc89``
+     - 327,861
+     - 360,209
+     - 67,388
+     - 162
+     - 69.3
+     - 89
+     - 719.2
+     - 10.3
+     - 4.3
+     - pass (setup under 150 ps)
+   * - ``lse_hn_slice_large``
+     - ``b22fc89``
+     - 408,206
+     - 612,884
+     - 83,710
+     - 198
+     - 134.7
+     - 34
+     - 638.6
+     - 10.3
+     - 6.2
+     - pass (setup under 150 ps)
    * - ``lse_hn_atomic``
      - ``d633743``
      - 15,179
@@ -484,56 +487,65 @@ address. The area includes the macros.
      - -1.6
      - fail (hold)
    * - ``lse_noc_small``
-     - ``5ffa96a``
-     - 1,710,355
-     - 886,994
-     - 378,161
+     - ``b22fc89``
+     - 1,742,682
+     - 890,827
+     - 379,889
      - 391
-     - 18.4
-     - 28
-     - 652.0
+     - -32.4
+     - 19
+     - 667.7
      - 15.4
      - -10.2
-     - fail (hold, setup under 150 ps)
+     - fail (setup, hold)
 
 Setup misses 150 ps in these places:
 
-- ``lse_hn_slice_large`` at ``bf3d4c9`` (-48.5 ps), from the head of the REQ
-  ingress queue (``u_channels.u_req_queue.head_q``) through the allocation
-  into a tracker pass request (``u_req_side.u_tracker.pass_req_q``), 31
-  levels. The small slice of the same RTL meets by 150.7 ps, with its worst
-  path from the tag sweep's done flag into the same pass requests.
-- ``lse_hn_slice_large`` (98.8 ps), from the filter's clean hit flags
-  (``u_req_side.u_pipe.u_sf.res_hit_clean``) through the decision to the
-  filter write-back's vector enables
-  (``u_req_side.u_pipe.u_decide.u_wb.base_vec_en_q``), about 40 cells with
-  nets of 22 to 66 loads. Thirty ends lie under 150 ps. All but six of them,
-  in the tracker's retry queues, start at the same flags and end in the
-  write-back bank and filter write, the cache victim way, the data side's keep
-  flag or the victim buffer's free flag.
-- ``lse_hn_slice_small`` (146.6 ps), from the retry unit's registered consume
-  flag (``u_req_side.u_tracker.u_retry.consume_q``) through the admission
-  decision into a grant queue
-  (``u_req_side.u_tracker.u_retry.g_queue[1].u_queue``), 38 cells. The 42 ends
-  under 150 ps all lie on this path. At ``c98465a`` the same slice met by
-  172.8 ps.
+- ``lse_hn_slice_small`` at ``b22fc89`` (69.3 ps), from the maintenance
+  entry's valid flag (``u_req_side.u_tracker.valid_q[63]``) through the
+  maintenance allocation and the CAM's allocation compare into the victim
+  check result (``u_req_side.u_pipe.u_decide.u_wb.vres_busy_q``), 30
+  levels. Six ends lie under 150 ps, the others in the retry unit's owed
+  count (111.3 ps) and in the decision's action from the issue stage
+  (129.8 ps).
+- ``lse_hn_slice_large`` at ``b22fc89`` (134.7 ps), from the retry unit's
+  consume flag (``u_req_side.u_tracker.u_retry.consume_q``) into a grant
+  queue count, 40 levels, the only three ends under 150 ps. The tracker's
+  pass requests meet by 200.1 ps, from the victim check result.
+- ``lse_hn_slice_large`` at ``bf3d4c9`` (-48.5 ps), from the QoS class of
+  the REQ queue head (``u_channels.u_req_queue.head_q``) through the class
+  admission and the allocation's valid flag into the CAM, where the
+  maintenance entry's end of a reservation gated the reservation hit, and
+  from there through the block decision into a tracker pass request
+  (``u_req_side.u_tracker.pass_req_q``), 31 levels. The small slice of the
+  same RTL met by 150.7 ps, with its worst path from the tag sweep's done
+  flag into the same pass requests. The CAM change (Paths reworked in the
+  RTL) removed the path. Its first form (``3848180``), which found the
+  maintenance entry by comparing the allocated entry, gave 104.7 ps in the
+  large slice, from the DAT queue head into the snoop engine's victim wait
+  flags, and -76.7 ps in the small one, from the issue stage into the data
+  side's read line, which met by 226.1 ps on the RTL before.
 - ``lse_misc_node_large`` (63.1 ps), from the DVM table's send flags
   (``u_dvm.to_send_q``) through a priority chain over the clusters into the
   egress SNP register (``u_egress.snp_q``) and back into the send flags.
   Ten ends lie under 150 ps, all from these flags. At ``c98465a`` the node
   met by 167.5 ps, and the DVM table and the egress have changed only in
   their comments since.
-- ``lse_noc_small`` (18.4 ps), on the same retry path in the slice at port 1
-  of crosspoint 0, into a grant queue count, 43 cells. All 200 ends of the
-  report lie under 150 ps: 56 in that tracker's retry unit (18.4 ps to
-  77.6 ps), 127 in the request table of the cluster port at port 0 of
-  crosspoint 1, from the read pointer of its RSP buffer
-  (``u_buffers.u_xp_rsp_fifo.rd_ptr_q`` to ``u_upstream.u_req_table.entry_q``,
-  28.9 ps to 104.2 ps), and 17 in the grant tables of two cluster ports
-  (91.8 ps to 102.9 ps). No end of an I/O bridge is among them. The
-  estimate's latest path runs in an I/O bridge, from its resend flags to the
-  REQ output register (``u_req.resend_q`` to ``u_req.req_flit_q``), and meets
-  by 28 ps.
+- ``lse_noc_small`` at ``b22fc89`` (-32.4 ps), in the retry unit of the
+  slice at port 1 of crosspoint 0, from its consume flag
+  (``u_req_side.u_tracker.u_retry.consume_q``) into the storage of a grant
+  queue, 43 levels. Twelve ends miss, all on this path. All 200 ends of the
+  report lie under 150 ps, at most 95.1 ps: 18 in that retry unit and 182
+  in the request tables of the cluster ports, from the read pointer of
+  their RSP buffer (``u_buffers.u_xp_rsp_fifo.rd_ptr_q``, 6.1 ps to
+  95.1 ps) or from the grant table's proxy slots
+  (``u_upstream.u_grant_table.proxy_slot_q``, 16.9 ps to 63.6 ps). No
+  tracker pass request is among them. The estimate's latest path runs in
+  the slice at port 1 of crosspoint 3, from the maintenance entry's valid
+  flag into the victim check result, and meets by 19 ps. At ``5ffa96a`` the
+  build met by 18.4 ps on the same retry path, and at ``5d25141``, the RTL
+  of ``3848180`` with comments changed, it missed by 90.1 ps in the grant
+  table of a cluster port, from its REQ buffer's read pointer.
 
 The whole small build at ``d633743``, before the change to the I/O bridge's
 splitter (Paths reworked in the RTL), missed setup by 3.0 ps in the grant
@@ -611,6 +623,11 @@ otherwise.
   flags apart and merges them per way after the registers. The pass
   arbiter's write-back bank mask comes from registers of its own.
 - A copy that waited for a fill starts a cycle after the last beat.
+- The CAM's reservation hit for an allocation leaves out the allocation's
+  valid flag, which settles behind the class admission. The results of the
+  compare are used only with an allocation, so the hit tests the tracker's
+  maintenance allocation flag, where it used to test the end of the
+  reservation, which carries the valid flag.
 
 A bank of the large slice's data array spans two rows of macros, and it is
 built as two RAMs with their own address and enable, so that no gate drives
