@@ -2,19 +2,19 @@
 task automatic run_cov_test(string name, output bit found);
   found = 1;
   case (name)
-    "home_map": test_home_map();
-    "req_map": test_req_map();
-    "xp_counters": test_xp_counters();
-    "xp_unroutable": test_xp_unroutable();
-    "slice_regs": test_slice_regs();
-    "unmapped_ops": test_unmapped_ops();
-    "dvm_flood": test_dvm_flood();
-    "unit_counters": test_unit_counters();
-    "cov_snoops": test_cov_snoops();
-    "cov_mem_write_errors": test_cov_mem_write_errors();
-    "cov_per_write_errors": test_cov_per_write_errors();
-    "cov_clean_copyback": test_cov_clean_copyback();
-    "cov_nsd_owner": test_cov_nsd_owner();
+    "home_map": fork test_home_map(); join
+    "req_map": fork test_req_map(); join
+    "xp_counters": fork test_xp_counters(); join
+    "xp_unroutable": fork test_xp_unroutable(); join
+    "slice_regs": fork test_slice_regs(); join
+    "unmapped_ops": fork test_unmapped_ops(); join
+    "dvm_flood": fork test_dvm_flood(); join
+    "unit_counters": fork test_unit_counters(); join
+    "cov_snoops": fork test_cov_snoops(); join
+    "cov_mem_write_errors": fork test_cov_mem_write_errors(); join
+    "cov_per_write_errors": fork test_cov_per_write_errors(); join
+    "cov_clean_copyback": fork test_cov_clean_copyback(); join
+    "cov_nsd_owner": fork test_cov_nsd_owner(); join
     default: found = 0;
   endcase
 endtask

@@ -39,19 +39,19 @@ task automatic run_io_test(string name, output bit found);
   found = 1;
   if (!$test$plusargs("max_cycles=")) max_cycles = 150000;
   case (name)
-    "io_regs": test_io_regs();
-    "io_basic": test_io_basic();
-    "io_random": test_io_random();
-    "io_dma": test_io_dma();
-    "io_order": test_io_order();
-    "io_fifo": test_io_fifo();
-    "io_cross": test_io_cross();
-    "io_errors": test_io_errors();
-    "io_exclusive": test_io_exclusive();
-    "io_reset": test_io_reset();
-    "io_large": test_io_large();
-    "io_home_cluster": test_io_home_cluster();
-    "io_retry": test_io_retry();
+    "io_regs": fork test_io_regs(); join
+    "io_basic": fork test_io_basic(); join
+    "io_random": fork test_io_random(); join
+    "io_dma": fork test_io_dma(); join
+    "io_order": fork test_io_order(); join
+    "io_fifo": fork test_io_fifo(); join
+    "io_cross": fork test_io_cross(); join
+    "io_errors": fork test_io_errors(); join
+    "io_exclusive": fork test_io_exclusive(); join
+    "io_reset": fork test_io_reset(); join
+    "io_large": fork test_io_large(); join
+    "io_home_cluster": fork test_io_home_cluster(); join
+    "io_retry": fork test_io_retry(); join
     default: run_cov_test(name, found);
   endcase
 endtask

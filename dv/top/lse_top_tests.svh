@@ -242,57 +242,60 @@ task automatic walk_page(logic [7:0] page, node_type_e kind, node_id_t id, ref i
 endtask
 
 // TEST LIST
+// Every test is started in a fork of its own, because Verilator then makes it
+// a function of its own. Called directly, all tests were inlined into one
+// coroutine of a million lines, which took the longest part of the build.
 task automatic run_test(string name);
   case (name)
-    "startup": test_startup();
-    "discovery": test_discovery();
-    "unmapped": test_unmapped();
-    "link": test_link();
-    "domain": test_domain();
-    "coherent": test_coherent();
-    "sharing": test_sharing();
-    "evict_wb": test_evict_wb();
-    "random": test_random();
-    "retry": test_retry();
-    "backpressure": test_backpressure();
-    "reset_mid": test_reset_mid();
-    "random_init": test_random_init();
-    "snoop_wb_race": test_snoop_wb_race();
-    "backinv_race": test_backinv_race();
-    "retry_leave": test_retry_leave();
-    "ce_victim": test_ce_victim();
-    "dvm_sync": test_dvm_sync();
-    "latency": test_latency();
-    "throughput": test_throughput();
-    "mem_errors": test_mem_errors();
-    "iso_recovery": test_iso_recovery();
-    "iso_stall": test_iso_stall();
-    "iso_dct": test_iso_dct();
-    "err_single": test_err_single();
-    "err_double_data": test_err_double_data();
-    "err_tag_clean": test_err_tag_clean();
-    "err_tag_dirty": test_err_tag_dirty();
-    "err_filter": test_err_filter();
-    "err_hdr_parity": test_err_hdr_parity();
-    "err_data_parity": test_err_data_parity();
-    "err_inject": test_err_inject();
-    "iso_rebuild": test_iso_rebuild();
-    "atom_model": test_atom_model();
-    "atom_checker": test_atom_checker();
-    "atom_counters": test_atom_counters();
-    "atom_cas_lock": test_atom_cas_lock();
-    "excl_loop": test_excl_loop();
-    "atom_store": test_atom_store();
-    "atom_load": test_atom_load();
-    "atom_swap": test_atom_swap();
-    "atom_compare": test_atom_compare();
-    "atom_illegal": test_atom_illegal();
-    "atom_stash": test_atom_stash();
-    "atom_partition": test_atom_partition();
-    "atom_unmapped": test_atom_unmapped();
-    "atom_lost": test_atom_lost();
-    "atom_cancel": test_atom_cancel();
-    "sf_set_pressure": test_sf_set_pressure();
+    "startup": fork test_startup(); join
+    "discovery": fork test_discovery(); join
+    "unmapped": fork test_unmapped(); join
+    "link": fork test_link(); join
+    "domain": fork test_domain(); join
+    "coherent": fork test_coherent(); join
+    "sharing": fork test_sharing(); join
+    "evict_wb": fork test_evict_wb(); join
+    "random": fork test_random(); join
+    "retry": fork test_retry(); join
+    "backpressure": fork test_backpressure(); join
+    "reset_mid": fork test_reset_mid(); join
+    "random_init": fork test_random_init(); join
+    "snoop_wb_race": fork test_snoop_wb_race(); join
+    "backinv_race": fork test_backinv_race(); join
+    "retry_leave": fork test_retry_leave(); join
+    "ce_victim": fork test_ce_victim(); join
+    "dvm_sync": fork test_dvm_sync(); join
+    "latency": fork test_latency(); join
+    "throughput": fork test_throughput(); join
+    "mem_errors": fork test_mem_errors(); join
+    "iso_recovery": fork test_iso_recovery(); join
+    "iso_stall": fork test_iso_stall(); join
+    "iso_dct": fork test_iso_dct(); join
+    "err_single": fork test_err_single(); join
+    "err_double_data": fork test_err_double_data(); join
+    "err_tag_clean": fork test_err_tag_clean(); join
+    "err_tag_dirty": fork test_err_tag_dirty(); join
+    "err_filter": fork test_err_filter(); join
+    "err_hdr_parity": fork test_err_hdr_parity(); join
+    "err_data_parity": fork test_err_data_parity(); join
+    "err_inject": fork test_err_inject(); join
+    "iso_rebuild": fork test_iso_rebuild(); join
+    "atom_model": fork test_atom_model(); join
+    "atom_checker": fork test_atom_checker(); join
+    "atom_counters": fork test_atom_counters(); join
+    "atom_cas_lock": fork test_atom_cas_lock(); join
+    "excl_loop": fork test_excl_loop(); join
+    "atom_store": fork test_atom_store(); join
+    "atom_load": fork test_atom_load(); join
+    "atom_swap": fork test_atom_swap(); join
+    "atom_compare": fork test_atom_compare(); join
+    "atom_illegal": fork test_atom_illegal(); join
+    "atom_stash": fork test_atom_stash(); join
+    "atom_partition": fork test_atom_partition(); join
+    "atom_unmapped": fork test_atom_unmapped(); join
+    "atom_lost": fork test_atom_lost(); join
+    "atom_cancel": fork test_atom_cancel(); join
+    "sf_set_pressure": fork test_sf_set_pressure(); join
     default: begin
       bit found;
       run_io_test(name, found);
