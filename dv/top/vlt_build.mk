@@ -7,10 +7,8 @@
 # which takes about 1.5 s of CPU time whatever the size of the file (a file of
 # 158 bytes took as long). The files are compiled in groups of about
 # GROUP_BYTES instead, the fast ones and the slow ones apart, as Verilator's
-# own concatenated builds do. The testbench's process files stay on their own
-# and first in the list, because they are built with other settings (below)
-# and the largest of them takes longest of all. The class lists are read
-# before Vtb.mk and set with override, so that Vtb.mk adds nothing to them.
+# own concatenated builds do. The class lists are read before Vtb.mk and set
+# with override, so that Vtb.mk adds nothing to them.
 GROUP_BYTES := 8000000
 class_list = $(shell sed -n '/^$(1) +=/,/^$$/{/^VM_/d;s/\\//;p}' Vtb_classes.mk)
 
@@ -21,12 +19,19 @@ grouped = $(shell for name in $(1); do echo "$$(stat -c %s $$name.cpp) $$name"; 
 group_numbers = $(sort $(foreach item,$(1),$(firstword $(subst :, ,$(item)))))
 group_members = $(foreach item,$(filter $(2):%,$(1)),$(word 2,$(subst :, ,$(item))))
 
+# The testbench's own processes (its initial blocks, forks and test tasks, all
+# coroutines of the tb class) fill large and rarely run files, so they are
+# compiled with the slow files, without optimization and with their
+# precompiled header. At -O1 they took longer than the rest of the build. The
+# design is inlined into the same class, and its evaluation code in the other
+# files of the class stays at -O1, because the tests spend their time there.
+# The files are told apart by their content, since Verilator numbers them anew
+# on every change.
 TB_PROCESS := $(basename $(shell grep -l '^VlCoroutine Vtb_tb' \
   $(filter-out %__Slow.cpp,$(wildcard Vtb_tb__*.cpp)) /dev/null))
 GROUPED_FAST := $(call grouped,$(filter-out $(TB_PROCESS),$(call class_list,VM_CLASSES_FAST)))
-GROUPED_SLOW := $(call grouped,$(call class_list,VM_CLASSES_SLOW))
-override VM_CLASSES_FAST := $(TB_PROCESS) \
-  $(addprefix Vtb__group_fast_,$(call group_numbers,$(GROUPED_FAST)))
+GROUPED_SLOW := $(call grouped,$(TB_PROCESS) $(call class_list,VM_CLASSES_SLOW))
+override VM_CLASSES_FAST := $(addprefix Vtb__group_fast_,$(call group_numbers,$(GROUPED_FAST)))
 override VM_CLASSES_SLOW := $(addprefix Vtb__group_slow_,$(call group_numbers,$(GROUPED_SLOW)))
 
 include Vtb.mk
@@ -44,18 +49,3 @@ $(foreach number,$(call group_numbers,$(GROUPED_SLOW)), \
   $(eval $(call group_file,slow_$(number),$(call group_members,$(GROUPED_SLOW),$(number)))))
 .PHONY: group-lists
 group-lists: ;
-
-# The testbench's own processes (its initial blocks, forks and test tasks, all
-# coroutines of the tb class) fill a few very large and rarely run files, so
-# they are compiled without optimization. At -O1 the largest alone took longer
-# than the rest of the build. The design is inlined into the same class, and
-# its evaluation code in the other files of the class stays at -O1, because
-# the tests spend their time there. The files are told apart by their content,
-# since Verilator numbers them anew on every change. They read the plain
-# header, because a precompiled one must match its optimization, and the
-# settings are private so that the shared headers are not built with them.
-TB_PROCESS_OBJS := $(addsuffix .o,$(TB_PROCESS))
-ifneq ($(TB_PROCESS_OBJS),)
-$(TB_PROCESS_OBJS): private override OPT_FAST := $(OPT_SLOW)
-$(TB_PROCESS_OBJS): private override VK_PCH_I_FAST := $(CFG_CXXFLAGS_PCH_I) $(VK_PCH_H)
-endif
