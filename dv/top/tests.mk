@@ -5,8 +5,7 @@ DV_SEED ?= 1
 DV_JOBS ?= $(CI_JOBS)
 DV_TIMEOUT ?= 1800
 # Half the cores build, because each compiler of the testbench can take 2 GB.
-# Two cores build with both, so that the testbench's largest file, which takes
-# several minutes alone, compiles beside the others.
+# Two cores build with both.
 DV_BUILD_JOBS ?= $(shell echo $$(( $(CI_JOBS) <= 2 ? $(CI_JOBS) : ($(CI_JOBS) + 1) / 2 )))
 # CPU seconds of each test in Verilator, from which the longest start first
 DV_TIMES := dv/top/test_times.tsv
