@@ -31,9 +31,11 @@ split=""
 if [ "$runner" = verilator ]; then
   obj="$out/vlt_$build"
   rm -f "$obj/Vtb"
+  # Gate optimization took two thirds of the conversion and made the tests no
+  # faster, so it is off.
   # shellcheck disable=SC2086
   if ! { verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --coverage-line --coverage-user $split \
+      --coverage-line --coverage-user -fno-gate $split \
       --top-module tb $defines $sources --Mdir "$obj" &&
     make -C "$obj" -f "$PWD/dv/top/vlt_build.mk" -j "${VERILATOR_JOBS:-2}" \
       OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1; } >"$out/logs/vlt_${build}_build.log" 2>&1; then
