@@ -23,3 +23,17 @@ bind lse_mem_port lse_mem_port_chk #(
     .rd_slots_used(rd_slots_used),
     .wr_slots_used(wr_slots_used)
 );
+
+bind lse_mem_rd lse_mem_rd_chk #(
+    .OutDepth(OutDepth)
+) u_lse_mem_rd_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .beat_send(beat_send),
+    .s1_valid_q(s1_valid_q),
+    .out_queue_ready(out_queue_ready),
+    .out_count(out_count),
+    .out_held_q(out_held_q),
+    .dat_load(dat_load),
+    .dat_credit(dat_credit)
+);

@@ -52,6 +52,10 @@ module lse_mem_rd
 
   localparam int unsigned BeatWidth = 1 + GranulesPerBeat + DataWidth;
   localparam int unsigned BeatIndexWidth = ReadIndexWidth + 1;
+  // Beats between the beat queue and the DAT register. Three cover the RAM read
+  // and the output register at one beat per cycle.
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
   typedef struct packed {
     logic    err;
@@ -236,55 +240,41 @@ module lse_mem_rd
       .count(beat_count)
   );
 
-  // DAT EGRESS
-  logic dat_credit;
-  logic [CreditCountWidth-1:0] dat_credit_count;
+  // READ PIPELINE
+  // A beat leaves the beat queue only while the output queue has a place for
+  // it, counting the beat in the RAM read. The DAT credit is spent when the DAT
+  // register loads, so the credit loop is the four cycles an XP input covers.
+  typedef struct packed {
+    logic     beat;
+    node_id_t home;
+    txn_id_t  txn_id;
+    qos_t     qos;
+    beat_t    data;
+  } out_beat_t;
+
   logic [ReadIndexWidth-1:0] send_index;
   logic send_beat;
   logic send_last;
-
-  lse_credit_counter #(
-      .MaxCredits(16)
-  ) u_dat_credits (
-      .clk(clk),
-      .rst_n(rst_n),
-      .crd_grant(xp_mp_dat_crd),
-      .crd_spend(beat_send),
-      .crd_available(dat_credit),
-      .crd_count(dat_credit_count)
-  );
-
-  assign beat_send = beat_valid && dat_credit;
-  assign {send_index, send_beat} = beat_head;
-  assign send_last = slot_sent_q[send_index][!send_beat];
-  assign ram_rd_en = beat_send;
-  assign ram_rd_addr = beat_head;
-
-  // RAM read, RAM output register, DAT register
+  logic [OutCountWidth-1:0] out_held_q;
+  logic out_room;
   logic s1_valid_q;
   logic s1_beat_q;
   node_id_t s1_home_q;
   txn_id_t s1_txn_id_q;
   qos_t s1_qos_q;
-  logic s2_valid_q;
-  logic s2_beat_q;
-  node_id_t s2_home_q;
-  txn_id_t s2_txn_id_q;
-  qos_t s2_qos_q;
-  beat_t s2_data_q;
-  dat_flit_t dat_flit;
-  logic dat_valid_q;
-  dat_flit_t dat_flit_q;
+
+  assign out_room = (out_held_q != OutCountWidth'(OutDepth));
+  assign beat_send = beat_valid && out_room;
+  assign {send_index, send_beat} = beat_head;
+  assign send_last = slot_sent_q[send_index][!send_beat];
+  assign ram_rd_en = beat_send;
+  assign ram_rd_addr = beat_head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q  <= 1'b0;
-      s2_valid_q  <= 1'b0;
-      dat_valid_q <= 1'b0;
+      s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q  <= beat_send;
-      s2_valid_q  <= s1_valid_q;
-      dat_valid_q <= s2_valid_q;
+      s1_valid_q <= beat_send;
     end
   end
 
@@ -295,33 +285,95 @@ module lse_mem_rd
       s1_txn_id_q <= slot_txn_id_q[send_index];
       s1_qos_q <= slot_qos_q[send_index];
     end
-    if (s1_valid_q) begin
-      s2_beat_q <= s1_beat_q;
-      s2_home_q <= s1_home_q;
-      s2_txn_id_q <= s1_txn_id_q;
-      s2_qos_q <= s1_qos_q;
-      s2_data_q <= ram_rd_data;
-    end
-    if (s2_valid_q) dat_flit_q <= dat_flit;
   end
+
+  // OUTPUT QUEUE
+  // Its entries are the RAM output register.
+  out_beat_t out_push;
+  out_beat_t out_head;
+  logic out_queue_ready;
+  logic out_valid;
+  logic dat_load;
+  logic [OutCountWidth-1:0] out_count;
+
+  assign out_push.beat = s1_beat_q;
+  assign out_push.home = s1_home_q;
+  assign out_push.txn_id = s1_txn_id_q;
+  assign out_push.qos = s1_qos_q;
+  assign out_push.data = ram_rd_data;
+
+  lse_fifo #(
+      .Width($bits(out_beat_t)),
+      .Depth(OutDepth)
+  ) u_out_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(s1_valid_q),
+      .wr_data(out_push),
+      .wr_ready(out_queue_ready),
+      .rd_valid(out_valid),
+      .rd_data(out_head),
+      .rd_ready(dat_load),
+      .count(out_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_held_q <= '0;
+    end else if (beat_send != dat_load) begin
+      out_held_q <= beat_send ? out_held_q + 1'b1 : out_held_q - 1'b1;
+    end
+  end
+
+  // DAT EGRESS
+  logic dat_credit;
+  logic [CreditCountWidth-1:0] dat_credit_count;
+  dat_flit_t dat_flit;
+  logic dat_valid_q;
+  dat_flit_t dat_flit_q;
+
+  lse_credit_counter #(
+      .MaxCredits(16)
+  ) u_dat_credits (
+      .clk(clk),
+      .rst_n(rst_n),
+      .crd_grant(xp_mp_dat_crd),
+      .crd_spend(dat_load),
+      .crd_available(dat_credit),
+      .crd_count(dat_credit_count)
+  );
+
+  assign dat_load = out_valid && dat_credit;
 
   always_comb begin
     dat_flit = '0;
-    dat_flit.qos = s2_qos_q;
-    dat_flit.tgt_id = s2_home_q;
+    dat_flit.qos = out_head.qos;
+    dat_flit.tgt_id = out_head.home;
     dat_flit.src_id = NodeId;
-    dat_flit.txn_id = s2_txn_id_q;
+    dat_flit.txn_id = out_head.txn_id;
     dat_flit.home_nid = NodeId;
     dat_flit.opcode = DAT_COMP_DATA;
-    dat_flit.resp_err = s2_data_q.err ? RESP_ERR_DERR : RESP_ERR_OK;
+    dat_flit.resp_err = out_head.data.err ? RESP_ERR_DERR : RESP_ERR_OK;
     dat_flit.resp = RESP_UC;
     dat_flit.fwd_state = RESP_I;
-    dat_flit.data_id = s2_beat_q;
+    dat_flit.data_id = out_head.beat;
     dat_flit.byte_en = '1;
-    dat_flit.poison = s2_data_q.poison;
-    dat_flit.data = s2_data_q.data;
-    dat_flit.data_par = data_byte_parity(s2_data_q.data);
+    dat_flit.poison = out_head.data.poison;
+    dat_flit.data = out_head.data.data;
+    dat_flit.data_par = data_byte_parity(out_head.data.data);
     dat_flit.hdr_par = dat_hdr_parity(dat_flit);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_valid_q <= 1'b0;
+    end else begin
+      dat_valid_q <= dat_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dat_load) dat_flit_q <= dat_flit;
   end
 
   assign mp_xp_dat.valid = dat_valid_q;
@@ -414,6 +466,14 @@ module lse_mem_rd
 
   // The upper ID bits are always zero and the counts feed only the checkers.
   logic unused_bits;
-  assign unused_bits = ^{r_q.id, r_q.resp[0], beat_queue_ready, beat_count, dat_credit_count};
+  assign unused_bits = ^{
+          r_q.id,
+          r_q.resp[0],
+          beat_queue_ready,
+          beat_count,
+          out_queue_ready,
+          out_count,
+          dat_credit_count
+      };
 
 endmodule
