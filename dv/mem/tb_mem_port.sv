@@ -7,8 +7,12 @@ module tb;
   localparam int unsigned ReadSlots = 64;
   localparam int unsigned WriteSlots = 32;
   localparam int unsigned HomeWriteLimit = 32;  // writes awaiting CompDBIDResp
+  // The port's RSP and DAT outputs feed XP inputs of four flits each. An XP
+  // pops a flit the cycle after it arrives and its registered credit pulse
+  // follows a cycle later.
   localparam int unsigned RspCredits = 4;
-  localparam int unsigned DatCredits = 8;
+  localparam int unsigned DatCredits = 4;
+  localparam int unsigned XpCreditLag = 1;
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
@@ -212,6 +216,8 @@ module tb;
   longint dat_credit_due[$];
   int req_credits;
   int dat_credits;
+  int port_rsp_credits;  // granted to the port and not yet used
+  int port_dat_credits;
   txn_id_t next_txn;
 
   // traffic settings of the running phase
@@ -283,6 +289,8 @@ module tb;
     shadow_written.delete();
     req_credits = 0;
     dat_credits = 0;
+    port_rsp_credits = 0;
+    port_dat_credits = 0;
     for (int i = 0; i < RspCredits; i++) rsp_credit_due.push_back(0);
     for (int i = 0; i < DatCredits; i++) dat_credit_due.push_back(0);
     next_txn = '0;
@@ -343,6 +351,8 @@ module tb;
         rsp_flit_t flit;
         bit swap;
         flit = mp_xp_rsp.flit;
+        check(port_rsp_credits > 0, "RSP flit sent with a credit");
+        port_rsp_credits--;
         check(flit.hdr_par == rsp_hdr_parity(flit), "RSP header parity");
         check(
             flit.opcode == RSP_COMP_DBID_RESP && flit.src_id == PortId &&
@@ -365,7 +375,7 @@ module tb;
         end else begin
           check(1'b0, $sformatf("CompDBIDResp for unknown txn %0d", flit.txn_id));
         end
-        rsp_credit_due.push_back(cycle + longint'($urandom_range(credit_delay, 0)));
+        rsp_credit_due.push_back(cycle + XpCreditLag + longint'($urandom_range(credit_delay, 0)));
       end
 
       // read data from the port
@@ -374,6 +384,8 @@ module tb;
         flit = mp_xp_dat.flit;
         read_beats_total++;
         if (cycle >= window_start && cycle < window_end) window_beats++;
+        check(port_dat_credits > 0, "DAT flit sent with a credit");
+        port_dat_credits--;
         check(flit.hdr_par == dat_hdr_parity(flit), "DAT header parity");
         check(flit.data_par == data_byte_parity(flit.data), "DAT data parity");
         check(flit.opcode == DAT_COMP_DATA && flit.src_id == PortId, $sformatf(
@@ -418,7 +430,7 @@ module tb;
         end else begin
           check(1'b0, $sformatf("CompData for unknown txn %0d", flit.txn_id));
         end
-        dat_credit_due.push_back(cycle + longint'($urandom_range(credit_delay, 0)));
+        dat_credit_due.push_back(cycle + XpCreditLag + longint'($urandom_range(credit_delay, 0)));
       end
 
       // credits back to the port, one pulse per cycle at most
@@ -426,11 +438,13 @@ module tb;
       if (rsp_credit_due.size() > 0 && rsp_credit_due[0] <= cycle) begin
         void'(rsp_credit_due.pop_front());
         xp_mp_rsp_crd <= 1'b1;
+        port_rsp_credits++;
       end
       xp_mp_dat_crd <= 1'b0;
       if (dat_credit_due.size() > 0 && dat_credit_due[0] <= cycle) begin
         void'(dat_credit_due.pop_front());
         xp_mp_dat_crd <= 1'b1;
+        port_dat_credits++;
       end
 
       // write data
@@ -715,7 +729,8 @@ module tb;
     run_until_idle(200000, "spread");
     check_counters("spread");
 
-    // read bandwidth against a 100-cycle memory
+    // read bandwidth against a 100-cycle memory, R beats back to back and DAT
+    // credits returned as an XP returns them
     start_phase("read bandwidth");
     mem_latency = 100;
     mem_jitter = 0;
@@ -733,10 +748,11 @@ module tb;
     window_end = cycle + 5000;
     run_until_idle(100000, "read bandwidth");
     read_only_throughput = real'(window_beats) / 2.0 / real'(window_end - window_start);
-    $display("read bandwidth: %0.3f lines/cycle, %0d reads on AXI at most", read_only_throughput,
-             ar_outstanding_max);
-    check(read_only_throughput >= 0.49, $sformatf(
-          "read throughput %0.3f below 0.49 lines/cycle", read_only_throughput));
+    $display(
+        "read bandwidth: %0.3f lines/cycle (%0d beats in %0d cycles), %0d reads on AXI at most",
+        read_only_throughput, window_beats, window_end - window_start, ar_outstanding_max);
+    check(window_beats >= window_end - window_start, $sformatf(
+          "read throughput %0.3f below 0.5 lines/cycle", read_only_throughput));
     check(ar_outstanding_max == ReadSlots, $sformatf(
           "reads on AXI peaked at %0d", ar_outstanding_max));
 
