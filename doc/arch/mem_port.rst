@@ -65,10 +65,36 @@ Reads
 A read slot with no wait issues through a 64-way round-robin arbiter into the
 AR register. R beats are registered and written to a 1R1W RAM (128 words of
 261 bits: error flag, poison and data) at ``{slot, RLAST}``, and the slot and
-beat go into a 128-entry queue. The CompData egress pops that queue when it
-holds a DAT credit, reads the RAM, registers the RAM output and builds the
-flit with its header and data parity into the DAT register. The slot is freed
-when its second beat is popped.
+beat go into a 128-entry queue. The slot is freed when its second beat is
+popped.
+
+The CompData egress has three stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - 0
+     - beat queue popped while the output queue has room, RAM read, slot
+       header fields registered
+   * - 1
+     - RAM output and header written into the 3-entry output queue
+   * - 2
+     - output queue head popped when a DAT credit is held, flit built with
+       its header and data parity into the DAT register, credit spent
+   * - 3
+     - flit on the link
+
+The DAT credit is spent at the DAT register, so the credit loop is the four
+cycles an XP input covers (Crosspoint, Buffers and the credit round trip) and
+four credits carry one beat per cycle. A local count of the beats between the
+beat queue and the DAT register (the RAM read plus the output queue) gates the
+pop, and three places cover the two cycles from the pop to the DAT register
+at one beat per cycle.
+
+CompDBIDResp spends its RSP credit when it loads the RSP register, so that
+loop is four cycles as well.
 
 Budget
 ~~~~~~
@@ -176,8 +202,11 @@ Verification
 ``make test-mem`` runs the memory port testbench (``dv/mem/tb_mem_port.sv``)
 on three seeds and from a random start state in the simulator, and on three
 seeds in Verilator. A home model sends REQ and DAT flits from two home node
-IDs with random credit return delays. An AXI4 memory model of our own gives a
-programmable latency, reordering, interleaved read beats and random READY, and
+IDs. It grants the port four RSP and four DAT credits and returns each credit
+two cycles after its flit, as an XP input does, with a random extra delay
+outside the bandwidth phases, and it checks that no flit is sent without a
+credit. An AXI4 memory model of our own gives a programmable latency,
+reordering, interleaved read beats and random READY, and
 errors by address: lines whose top six line bits are 0x3F fail reads, and
 lines with 0x3E fail their first write and keep the failed-write contract.
 The reference model applies each write to a line image in REQ order, and
@@ -186,7 +215,9 @@ poison and error), including poison from ``WUSER``, from bad data parity and
 from ``RRESP``. The run checks the error counters and interrupts, a reset in
 mid-traffic and the first accesses after it, and ``RREADY`` and ``BREADY``
 low until ``noc_ready`` and high from the cycle after. The bound checker
-``lse_mem_port_chk`` is active throughout.
+``lse_mem_port_chk`` and ``lse_mem_rd_chk`` (the output queue never refuses
+a beat, the local count matches it, no DAT register load without a credit) are
+active throughout.
 
 .. list-table::
    :header-rows: 1
@@ -194,15 +225,16 @@ low until ``noc_ready`` and high from the cycle after. The bound checker
    * - phase
      - result (seed 1)
    * - random traffic on 12 lines, errors, READY at 70 %
-     - about 3,200 reads and 800 writes, about 350 reads and 300 writes
+     - about 2,900 reads and 1,100 writes, about 200 reads and 400 writes
        waited on an earlier write, all checks pass
-   * - reads only, 100-cycle memory
-     - 0.500 lines per cycle, 64 reads on AXI at the peak
+   * - reads only, 100-cycle memory, R beats back to back
+     - 0.500 lines per cycle (4,000 beats in 4,000 cycles, checked to be at
+       least one beat per cycle), 64 reads on AXI at the peak
    * - reads with writes streaming, 100-cycle memory
      - reads still 0.500 lines per cycle, 32 writes on AXI at the peak,
        no REQ credit withheld
    * - whole run, all seeds and both simulators
-     - 1,304,299 checks passed, 0 failed
+     - 1,576,016 checks passed, 0 failed
 
 The home address map testbench (``dv/mem/tb_hn_sam.sv``) programs instances
 with six and two ports through their registers, checks every register read
@@ -211,12 +243,13 @@ a region, with a reference function written from the table above. It covers
 every stripe count, top bit positions above 47, map entries above the port
 count, illegal counts and a reset.
 
-Synthesis at the slow corner with the RAM wrappers as black boxes estimates
-that the port meets 3,125 ps with 68 ps to spare (about 61,000 cells, 16,400 of
-them registers). The worst path runs from a write request's wait bit through
-the AW arbiter and the 48-way address multiplexer into the AW register, so
-that stage is the first to split if layout loses the margin. The home address
-map meets the clock with 600 ps to spare. Neither has been placed and routed.
+Synthesis at the slow corner gives the port 427 ps of setup slack at 3,125 ps
+(about 71,900 cells, 17,000 of them registers, beside the register-file
+macros). The worst path runs from a read slot's valid bit through the AR
+arbiter and the 64-way address multiplexer into the AR register, so that stage
+is the first to split if layout loses the margin. The CompData egress is not
+among the 200 worst ends. The home address map meets the clock with 600 ps to
+spare. The port's layout is described under Implementation.
 
 Not done: WriteDataCancel is not exercised by the testbench, and the port has
 no formal proof.

@@ -75,6 +75,11 @@ arrives. A REQ credit is returned when the request moves on from the 8-entry
 input queue, which happens once the request ahead of it has a read slot or a
 write request entry.
 
+The port sends at most one flit per cycle on each of RSP and DAT, and only
+while it holds a credit of that channel. A credit pulse received in cycle *t*
+can carry a flit that is on the link in cycle *t* + 2, so the four credits of
+an XP input keep one flit per cycle flowing on each channel.
+
 AXI4 transfers
 ~~~~~~~~~~~~~~
 
@@ -159,7 +164,10 @@ request. Homes avoid it by keeping at most 64 reads (from the REQ flit to the
 last CompData beat) and 32 writes (from the REQ flit to CompDBIDResp)
 outstanding at one port, counted over all homes together. Within those limits
 the port takes a REQ flit every cycle, and a stream of writes never delays a
-read.
+read. When the homes keep 64 reads outstanding against a memory with a fixed
+100-cycle read latency that returns an R beat every cycle, and DAT credits
+come back as an XP input returns them, the port sends a CompData beat every
+cycle, which is 0.5 lines per cycle.
 
 A write behind another write to the same line gets its staging buffer, and so
 its CompDBIDResp, only after the earlier write has issued its AW.
