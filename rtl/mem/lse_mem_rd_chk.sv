@@ -18,12 +18,15 @@ module lse_mem_rd_chk #(
   a_out_never_refuses :
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> out_queue_ready);
 
-  a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_held_q == OutCountWidth'(s1_valid_q) + out_count);
+  // Summed at full width, so a fourth beat cannot wrap to a match.
+  int unsigned out_beats;
+  assign out_beats = 32'(s1_valid_q) + 32'(out_count);
 
-  a_out_held_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) out_held_q <= OutCountWidth'(OutDepth));
+  a_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(out_held_q) == out_beats);
+
+  a_out_beats_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) out_beats <= OutDepth);
 
   a_send_with_room :
   assert property (@(posedge clk) disable iff (!rst_n)
