@@ -243,9 +243,9 @@ a region, with a reference function written from the table above. It covers
 every stripe count, top bit positions above 47, map entries above the port
 count, illegal counts and a reset.
 
-Synthesis at the slow corner gives the port 427 ps of setup slack at 3,125 ps
-(about 71,900 cells, 17,000 of them registers, beside the register-file
-macros). The worst path runs from a read slot's valid bit through the AR
+Synthesis at the slow corner (``make synth-lse_mem_port``) gives the port
+427 ps of setup slack at 3,125 ps (about 71,900 cells, 17,000 of them
+registers, beside the register-file macros). The worst path runs from a read slot's valid bit through the AR
 arbiter and the 64-way address multiplexer into the AR register, so that stage
 is the first to split if layout loses the margin. The CompData egress is not
 among the 200 worst ends. The home address map meets the clock with 600 ps to
