@@ -81,6 +81,7 @@ class lse_cluster_model;
   bit no_ptl = 0;
   bit stop = 0;  // ends run_random early without its completion check
   bit hold_comp_acks = 0;  // CompAcks wait in the held queue until released
+  bit hold_resends = 0;  // retried requests keep their grants unused until released
   node_id_t req_tgt_id = '0;
   dv_line_t line_pool[$];
 
@@ -401,7 +402,10 @@ class lse_cluster_model;
           send_write_data(txn, flit.src_id, flit.dbid);
         end
         if (txn.op == REQ_DVM_OP) begin
-          if (txn.got_comp && (!txn.got_dbid || txn.data_sent)) finish(txn);
+          if (txn.got_comp && (!txn.got_dbid || txn.data_sent)) begin
+            if (txn.exp_comp_ack) send_comp_ack(txn, flit.src_id, flit.dbid);
+            finish(txn);
+          end
         end else if (op_is_dataless(txn.op) && flit.opcode == RSP_COMP) dataless_done(txn, flit);
         else if (op_has_comp_data(txn.op)) begin
           if (txn.got_dbid && txn.beats == 2'b11) finish(txn);
@@ -1282,6 +1286,7 @@ class lse_cluster_model;
   endfunction
 
   function void resend_retried();
+    if (hold_resends) return;
     foreach (txns[k]) begin
       lse_cl_txn   txn = txns[k];
       int unsigned key;
