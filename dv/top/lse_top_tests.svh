@@ -301,6 +301,9 @@ task automatic run_test(string name);
     "grant_order": fork test_grant_order(); join
     "class_min": fork test_class_min(); join
     "plru_victim": fork test_plru_victim(); join
+    "dvm_entries": fork test_dvm_entries(); join
+    "mem_bandwidth": fork test_mem_bandwidth(); join
+    "grant_pairs": fork test_grant_pairs(); join
     default: begin
       bit found;
       run_io_test(name, found);
