@@ -160,6 +160,7 @@ class lse_cluster_model;
   int unsigned stash_snoops = 0;
   int unsigned stash_pulls = 0;
   bit stash_pull = 1;  // answer a stash snoop by reading the line
+  bit hold_grants = 0;  // keep PCrdGrants unused, for PCrdReturn
   int unsigned cancel_atomic_data = 0;  // atomics whose operand is sent as WriteDataCancel
 
   function new(int index, build_e build, virtual lse_cluster_if vif, lse_ref_model ref_model,
@@ -321,7 +322,7 @@ class lse_cluster_model;
   function req_flit_t req_flit(lse_cl_txn txn);
     req_flit_t flit = '0;
     flit.qos = txn.qos;
-    flit.tgt_id = req_tgt_id;
+    flit.tgt_id = txn.op == REQ_PCRD_RETURN ? txn.retry_src : req_tgt_id;
     flit.src_id = node_id;
     flit.txn_id = txn_id_t'(txn.txn_id);
     flit.opcode = txn.op;
@@ -1281,7 +1282,28 @@ class lse_cluster_model;
     vif.cl_noc_syscoreq <= syscoreq;
   endfunction
 
+  // A held grant goes back to its home with PCrdReturn. The flit is not a
+  // transaction, so it waits in the request queue with no TxnID taken.
+  function void return_grant(node_id_t home, pcrd_type_t kind, qos_t qos);
+    lse_cl_txn flit = new();
+    int unsigned key = (int'(home) << 2) | kind;
+    if (pcrd_grants.exists(key) && pcrd_grants[key] != 0) pcrd_grants[key]--;
+    flit.op = REQ_PCRD_RETURN;
+    flit.retry_src = home;
+    flit.pcrd_type = kind;
+    flit.qos = qos;
+    flit.size = '0;
+    flit.queued = dv_cycle;
+    req_q.push_back(flit);
+  endfunction
+
+  function int unsigned grants_held(node_id_t home, pcrd_type_t kind);
+    int unsigned key = (int'(home) << 2) | kind;
+    return pcrd_grants.exists(key) ? pcrd_grants[key] : 0;
+  endfunction
+
   function void resend_retried();
+    if (hold_grants) return;
     foreach (txns[k]) begin
       lse_cl_txn   txn = txns[k];
       int unsigned key;

@@ -236,9 +236,6 @@ task automatic home_min_round(int unsigned filler_class, int unsigned first);
   end
   foreach (sent[i]) begin
     if (sent[i].retries != 0) retried[owner[i]]++;
-    lse_report::check(sent[i].retries <= 1, $sformatf(
-                      "class %0d line %0h retried %0d times, expected once at most",
-                      owner[i], sent[i].line, sent[i].retries));
     if (sent[i].retries != 0)
       lse_report::info($sformatf("class %0d line %0h: sent at cycle %0d, RetryAck, resent at %0d, %s",
                                  owner[i], sent[i].line, sent[i].issue, sent[i].sent,
@@ -246,8 +243,9 @@ task automatic home_min_round(int unsigned filler_class, int unsigned first);
   end
   for (int k = 0; k < 4; k++)
   if (k != filler_class)
-    lse_report::info($sformatf("class %0d: %0d of its minimum of %0d retried once while class %0d filled the tracker",
-                               k, retried[k], minimum[8*k+:7], filler_class));
+    lse_report::check(retried[k] == 0, $sformatf(
+                      "class %0d: %0d of its minimum of %0d retried while class %0d filled the tracker",
+                      k, retried[k], minimum[8*k+:7], filler_class));
   lse_report::check(!open, $sformatf(
                     "requests of the minimums still open %0d cycles after they were sent", 4000));
 

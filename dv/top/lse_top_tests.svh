@@ -301,6 +301,9 @@ task automatic run_test(string name);
     "grant_order": fork test_grant_order(); join
     "class_min": fork test_class_min(); join
     "plru_victim": fork test_plru_victim(); join
+    "copyback_lost_way": fork test_copyback_lost_way(); join
+    "stash_pending_wb": fork test_stash_pending_wb(); join
+    "pcrd_return_class": fork test_pcrd_return_class(); join
     default: begin
       bit found;
       run_io_test(name, found);

@@ -384,6 +384,7 @@ module tb;
   `include "lse_top_cov_tests.svh"
   `include "lse_top_pressure_tests.svh"
   `include "lse_top_home_tests.svh"
+  `include "lse_top_rule_tests.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -35,6 +35,7 @@ TOP_TESTS += cov_per_write_errors
 TOP_TESTS += cov_clean_copyback cov_nsd_owner
 TOP_TESTS += sf_set_pressure
 TOP_TESTS += grant_order class_min plru_victim
+TOP_TESTS += copyback_lost_way stash_pending_wb pcrd_return_class
 
 # Tests expected to pass now. A test joins this list once it passes and stays.
 TOP_TESTS_PASSING := startup unmapped link domain dvm_sync coherent sharing evict_wb retry \
