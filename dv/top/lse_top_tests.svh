@@ -304,6 +304,9 @@ task automatic run_test(string name);
     "dvm_entries": fork test_dvm_entries(); join
     "mem_bandwidth": fork test_mem_bandwidth(); join
     "grant_pairs": fork test_grant_pairs(); join
+    "copyback_lost_way": fork test_copyback_lost_way(); join
+    "stash_pending_wb": fork test_stash_pending_wb(); join
+    "pcrd_return_class": fork test_pcrd_return_class(); join
     default: begin
       bit found;
       run_io_test(name, found);
