@@ -99,17 +99,13 @@ coverage:
 # LINT
 LINT_WAIVERS := rtl/lint/waivers.vlt $(filter-out rtl/lint/waivers.vlt,$(wildcard rtl/*/*.vlt))
 
-# The large build differs from the small one in its parameters alone. Verilator
-# lints both, because its width and unused-signal warnings depend on the sizes.
-# slang, which reports language errors and no width warnings here, lints the
-# small build only. The large build's elaboration is also checked by make elab.
 LINT_VERILATOR_TOPS := $(TOPS)
-LINT_SLANG_TOPS := lse_noc_small
+LINT_SLANG_TOPS := $(TOPS)
 
 lint: lint-verilator lint-slang
 
-# One target per top, so that under make -j the large build's lint, the
-# longest, does not wait for the small one.
+# One target per top and linter, so that under make -j the large build's lint,
+# the longest, does not wait for the small one.
 lint-verilator: $(addprefix lint-verilator-,$(LINT_VERILATOR_TOPS))
 	@echo "lint-verilator: $(words $(LINT_VERILATOR_TOPS)) passed, 0 failed"
 
@@ -117,12 +113,12 @@ lint-verilator-%:
 	@echo "lint $* (verilator)"
 	@verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$*.f --top-module $*
 
-lint-slang:
-	@for top in $(LINT_SLANG_TOPS); do \
-	  echo "lint $$top (slang)"; \
-	  slang -q --top $$top -f rtl/$$top.f; \
-	done
+lint-slang: $(addprefix lint-slang-,$(LINT_SLANG_TOPS))
 	@echo "lint-slang: $(words $(LINT_SLANG_TOPS)) passed, 0 failed"
+
+lint-slang-%:
+	@echo "lint $* (slang)"
+	@slang -q --top $* -f rtl/$*.f
 
 # ELABORATION
 elab:
