@@ -42,6 +42,7 @@ set_load -max 4 [all_outputs]
 set_load -min 1 [all_outputs]
 
 # The reset input asserts asynchronously. At the tops it enters a reset
-# synchronizer, and in a unit it is that synchronizer's output, whose tree is
-# only built in layout, where recovery and removal are timed.
+# synchronizer, and in a unit it is that synchronizer's output. A unit's reset
+# nets start at this port, so the false path leaves their recovery and removal
+# untimed, in synthesis and in layout alike.
 set_false_path -from [get_ports rst_n]

@@ -113,9 +113,10 @@ stand for that register and the wire to it.
      - ``BUFx2_ASAP7_75t_R``, 1 fF to 4 fF
      - a short wire to one register
    * - false path from ``rst_n``
-     - 
-     - asynchronous assertion; recovery and removal are timed in layout
-       once the reset tree is built
+     - every path from the port
+     - asynchronous assertion, which leaves recovery and removal on a
+       unit's reset nets, all of which start at this port, untimed in
+       synthesis and in layout (Not run)
 
 Port delays count from the arrival of ``clk`` at one flop of the unit
 (``-reference_pin``). The register across the boundary hangs on a tree that
