@@ -30,10 +30,15 @@ CI_FIRST_STEPS := mutants test-top formal elab lint test-hn
 CI_STEPS = $(CI_FIRST_STEPS) $(filter-out $(CI_FIRST_STEPS),$(UNIT_TESTS)) test-formal-sva \
   coverage
 
+# Under make -n the steps are listed and not run, so there is nothing to sum
+# up, and the folder is made on the line that make runs even then.
+DRY_RUN = $(findstring n,$(firstword -$(MAKEFLAGS)))
+
 ci:
-	@mkdir -p $(CI_LOGS)
 	@rm -rf $(CI_LOGS)/*.log $(CI_LOGS)/*.time $(COVERAGE_DATA)
-	@status=0; \
+	@mkdir -p $(CI_LOGS); \
+	$(if $(DRY_RUN),$(MAKE) --no-print-directory $(addprefix ci-,$(CI_STEPS)); exit;) \
+	status=0; \
 	TIMEFORMAT="%0R s wall, %0U s user, %0S s system"; \
 	{ time { $(MAKE) --no-print-directory -j $(CI_JOBS) --output-sync=target \
 	  $(addprefix ci-,$(CI_STEPS)) || status=1; }; } 2> $(CI_LOGS)/all.time; \

@@ -1,6 +1,8 @@
 # ASAP7 SLOW CORNER
 # Cells are read from the installed OpenROAD-flow-scripts platform, never copied.
-FLOW_HOME ?= $(error set FLOW_HOME to the OpenROAD-flow-scripts flow folder)
+# FLOW_HOME is needed only by the targets that read the platform, which start
+# with platform-check, so lint, elaboration and tests run without it.
+FLOW_HOME ?=
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
 
@@ -33,3 +35,17 @@ ASAP7_MACRO_LEFS = $(foreach macro,$(ASAP7_MACROS),$(ASAP7_DIR)/lef/$(macro).lef
 
 # Same cell bars as the platform's layout flow, so synthesis picks nothing it would remove.
 ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# PLATFORM CHECK
+PLATFORM_FILES = $(FLOW_HOME)/Makefile $(ASAP7_WC_LIBS) $(ASAP7_BC_LIBS) $(ASAP7_LEFS) $(ASAP7_WIRE_RC) \
+  $(ASAP7_MACRO_LIBS) $(ASAP7_MACRO_LEFS)
+
+.PHONY: platform-check
+platform-check:
+	@test -n "$(FLOW_HOME)" || \
+	  { echo "FLOW_HOME is not set. Set it to the OpenROAD-flow-scripts flow folder."; exit 1; }
+	@missing=0; \
+	for file in $(PLATFORM_FILES); do \
+	  test -f $$file || { echo "FLOW_HOME=$(FLOW_HOME): no $${file#$(FLOW_HOME)/}"; missing=1; }; \
+	done; \
+	exit $$missing
