@@ -16,7 +16,9 @@ GLS_FLAGS := $(SIM_FLAGS) -nospecify
 
 .PHONY: gls gls-xstart gls-netlist
 
-gls-netlist:
+gls-netlist: platform-check
+	@test -n "$(filter %_RVT_%.v,$(GLS_CELLS))" -a -f $(lastword $(GLS_CELLS)) \
+	  || { echo "FLOW_HOME=$(FLOW_HOME): no RVT cell models in platforms/asap7/verilog/stdcell"; exit 1; }
 	@test -f $(GLS_NETLIST) || $(MAKE) --no-print-directory synth-lse_noc_small || test -f $(GLS_NETLIST)
 
 # One top-level test of dv/top on the netlist, judged by its own summary line.

@@ -33,7 +33,7 @@ pnr_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile
 
 # EVERY BLOCK
 # Each block and its check run even if an earlier one failed.
-pnr:
+pnr: platform-check
 	@failed=0; \
 	for block in $(PNR_BLOCKS); do \
 	  $(MAKE) --no-print-directory pnr-$$block || failed=1; \
@@ -50,7 +50,7 @@ define pnr_block
 
 # The synthesis script alone, without the unit summary, which fails on the
 # synthesis hold misses that layout repairs.
-synth-pnr-$(1):
+synth-pnr-$(1): platform-check
 	@rm -rf $$(call pnr_syn,$(1)) && mkdir -p $$(call pnr_syn,$(1))
 	@echo "synth $(1) ($$(call pnr_top,$(1)), $$(call pnr_params,$(1)))"
 	@SYN_UNIT=$$(call pnr_unit,$(1)) SYN_TOP=$$(call pnr_top,$(1)) SYN_OUT=$$(call pnr_syn,$(1)) \
@@ -82,7 +82,7 @@ pnr-$(1): synth-pnr-$(1)
 
 # Slack per corner and unrouted nets of the routed design, then the summary,
 # which fails on a missing figure, a DRC, an unrouted net or a negative slack.
-pnr-report-$(1):
+pnr-report-$(1): platform-check
 	@$$(call pnr_flow,$(1)) run RUN_SCRIPT=$(abspath syn/pnr/final_timing.tcl) \
 	  RUN_LOG_NAME_STEM=final_timing > $$(PNR_DIR)/final_timing_$(1).log 2>&1 || true
 	@python3 tools/pnr_summary.py block $$(PNR_DIR) $(1)
@@ -93,7 +93,7 @@ pnr-report-$(1):
 # gets the box stubs of the reference, compressed again where it was. eqcheck refuses inputs in its working folder
 # and paths through links, so it runs in the real folder with its inputs one
 # level down.
-equiv-pnr-$(1):
+equiv-pnr-$(1): platform-check
 	@rm -rf $$(PNR_DIR)/equiv_$(1) && mkdir -p $$(PNR_DIR)/equiv_$(1)/in
 	@test -f $$(call pnr_results,$(1))/6_final.v || { echo "equiv $(1): no routed netlist"; exit 1; }
 	@test -d $$(call pnr_syn,$(1))/stages || { echo "equiv $(1): no synthesis stages"; exit 1; }

@@ -26,7 +26,7 @@ SYN_RETRIES ?= 2
 
 define synth_unit
 .PHONY: synth-$(1)
-synth-$(1):
+synth-$(1): platform-check
 	@mkdir -p $(SYN_DIR)/$(1)
 	@rm -f $(SYN_DIR)/$(1)/summary.txt $(SYN_DIR)/$(1)/*.rpt $(SYN_DIR)/$(1)/*.v $(SYN_DIR)/$(1)/time.txt \
 	  $(SYN_DIR)/$(1)/synth.log
@@ -64,7 +64,7 @@ $(foreach unit,$(SYN_UNITS) $(SYN_WHOLE) $(SYN_LARGE_WHOLE),$(eval $(call synth_
 
 # EVERY UNIT AND THE SMALL BUILD
 # Each unit runs even if an earlier one failed, so the table is complete.
-synth:
+synth: platform-check
 	@failed=0; \
 	for unit in $(SYN_UNITS) $(SYN_WHOLE) $(SYN_LARGE); do \
 	  $(MAKE) --no-print-directory synth-$$unit || failed=1; \
@@ -79,7 +79,7 @@ synth-table:
 # so that it cannot take a shared machine down with it.
 SYN_LARGE_LIMIT ?= 3600
 SYN_LARGE_MEMORY_KB ?= 10000000
-synth-large-whole:
+synth-large-whole: platform-check
 	@status=0; \
 	ulimit -v $(SYN_LARGE_MEMORY_KB); \
 	timeout $(SYN_LARGE_LIMIT) $(MAKE) --no-print-directory synth-$(SYN_LARGE_WHOLE) || status=$$?; \
@@ -135,7 +135,7 @@ large-models: $(foreach box,$(LARGE_BOXES),$(LARGE_DIR)/boxes/$(box)/$(box)_wc.l
 
 synth-large: synth-$(SYN_LARGE)
 
-synth-$(SYN_LARGE):
+synth-$(SYN_LARGE): platform-check
 	@mkdir -p $(LARGE_DIR)/top
 	@rm -f $(LARGE_DIR)/summary.txt $(LARGE_DIR)/*.rpt $(LARGE_DIR)/$(SYN_LARGE).v $(LARGE_DIR)/boxes.*
 	@echo "synth $(SYN_LARGE) with its units as boxes"
@@ -185,7 +185,7 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 
-equiv-xp:
+equiv-xp: platform-check
 	@test -f $(SYN_DIR)/$(EQ_UNIT)/lse_xp.v -a -d $(SYN_DIR)/$(EQ_UNIT)/stages \
 	  || $(MAKE) --no-print-directory synth-$(EQ_UNIT) || true
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
@@ -228,7 +228,7 @@ EQ_UNIT_DIR = $(SYN_DIR)/equiv_$(1)
 
 define equiv_unit
 .PHONY: equiv-unit-$(1)
-equiv-unit-$(1):
+equiv-unit-$(1): platform-check
 	@rm -rf $(call EQ_UNIT_DIR,$(1)) && mkdir -p $(call EQ_UNIT_DIR,$(1))/in
 	@netlist=$$$${EQ_NETLIST:-$(SYN_DIR)/$(1)/$($(1)_TOP).v}; \
 	stages=$$$${EQ_STAGES:-$(SYN_DIR)/$(1)/stages}; \
@@ -278,7 +278,7 @@ $(foreach unit,$(SYN_UNITS),$(eval $(call equiv_unit,$(unit))))
 # its units as boxes, and each box is timed as the model of its unit.
 MODELS_DIR := $(SYN_DIR)/lse_noc_large_units
 
-synth-large-units:
+synth-large-units: platform-check
 	@failed=0; \
 	for unit in $(SYN_LARGE_UNITS); do \
 	  $(MAKE) --no-print-directory synth-$$unit || failed=1; \
@@ -288,7 +288,7 @@ synth-large-units:
 	  | tee $(SYN_DIR)/table_large.txt; \
 	exit $$failed
 
-sta-large:
+sta-large: platform-check
 	@mkdir -p $(MODELS_DIR)
 	@rm -rf $(MODELS_DIR)/models $(MODELS_DIR)/summary.txt $(MODELS_DIR)/*.rpt
 	@status=0; \
