@@ -32,8 +32,11 @@ pnr_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile
 .PHONY: pnr
 
 # EVERY BLOCK
-# Each block and its check run even if an earlier one failed.
+# Each block and its check run even if an earlier one failed. PNR_BLOCKS given
+# on the command line lays out those blocks alone, in its order.
 pnr: platform-check
+	@$(foreach block,$(PNR_BLOCKS),$(if $(call pnr_top,$(block)),,\
+	  echo "pnr: $(block) is not a unit of syn/units.mk"; exit 1;)) true
 	@failed=0; \
 	for block in $(PNR_BLOCKS); do \
 	  $(MAKE) --no-print-directory pnr-$$block || failed=1; \
@@ -51,7 +54,9 @@ define pnr_block
 # The synthesis script alone, without the unit summary, which fails on the
 # synthesis hold misses that layout repairs.
 synth-pnr-$(1): platform-check
-	@rm -rf $$(call pnr_syn,$(1)) && mkdir -p $$(call pnr_syn,$(1))
+	@rm -rf $$(call pnr_syn,$(1)) $$(PNR_DIR)/summary_$(1).txt $$(PNR_DIR)/time_$(1).txt \
+	  $$(PNR_DIR)/time_synth_$(1).txt $$(PNR_DIR)/equiv_$(1)
+	@mkdir -p $$(call pnr_syn,$(1)) $$(PNR_DIR)
 	@echo "synth $(1) ($$(call pnr_top,$(1)), $$(call pnr_params,$(1)))"
 	@SYN_UNIT=$$(call pnr_unit,$(1)) SYN_TOP=$$(call pnr_top,$(1)) SYN_OUT=$$(call pnr_syn,$(1)) \
 	SYN_FILES="$$($$(call pnr_unit,$(1))_FILES)" SYN_PARAMS="$$(call pnr_params,$(1))" \
@@ -63,6 +68,7 @@ synth-pnr-$(1): platform-check
 	  $$(GATESYN) tools/synth.tcl > $$(call pnr_syn,$(1))/synth.log 2>&1 \
 	  || { tail -5 $$(call pnr_syn,$(1))/synth.log; exit 1; }
 	@test -f $$(call pnr_syn,$(1))/$$(call pnr_top,$(1)).v -a -d $$(call pnr_syn,$(1))/stages
+	@cp $$(call pnr_syn,$(1))/time.txt $$(PNR_DIR)/time_synth_$(1).txt
 
 pnr-$(1): synth-pnr-$(1)
 	@rm -rf $$(call pnr_results,$(1)) $$(PNR_DIR)/logs/asap7/$(1) $$(PNR_DIR)/reports/asap7/$(1) $$(PNR_DIR)/summary_$(1).txt
@@ -99,7 +105,8 @@ equiv-pnr-$(1): platform-check
 	@test -d $$(call pnr_syn,$(1))/stages || { echo "equiv $(1): no synthesis stages"; exit 1; }
 	@cp $$(call pnr_results,$(1))/6_final.v $$(PNR_DIR)/equiv_$(1)/in/net.v
 	@cp -r $$(call pnr_syn,$(1))/stages $$(PNR_DIR)/equiv_$(1)/in/stages
-	@$$(GATESYN) ref --top $$(call pnr_top,$(1)) $$(addprefix --lib ,$$(ASAP7_WC_LIBS)) \
+	@/usr/bin/time -f "ref %e s %M KB" -o $$(PNR_DIR)/equiv_$(1)/time.txt \
+	  $$(GATESYN) ref --top $$(call pnr_top,$(1)) $$(addprefix --lib ,$$(ASAP7_WC_LIBS)) \
 	  $$(addprefix --blackbox ,$$(ASAP7_MACROS)) --boxes-by-parameters --ignore-assertions \
 	  $$(foreach param,$$(call pnr_params,$(1)),-G "$$(param)") \
 	  $$(shell grep -hv -e '_chk\.sv' -e '_binds\?\.sv' \
@@ -128,7 +135,8 @@ equiv-pnr-$(1): platform-check
 	  echo "budget_wall_s: $$(PNR_EQ_BUDGET_S)"; \
 	} > $$(PNR_DIR)/equiv_$(1)/job.yaml
 	@echo "equiv $(1): log in $$(PNR_DIR)/equiv_$(1)/eqcheck.log"
-	@cd $$(PNR_DIR)/equiv_$(1) && status=0 && $$(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$$$?; \
+	@cd $$(PNR_DIR)/equiv_$(1) && status=0 && /usr/bin/time -a -f "check %e s %M KB" -o time.txt \
+	  $$(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$$$?; \
 	echo "exit $$$$status" > result.txt; grep -h "Verdict" eqcheck.log | tee -a result.txt || tail -5 eqcheck.log; \
 	exit $$$$status
 endef

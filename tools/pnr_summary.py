@@ -84,10 +84,67 @@ def block(pnr_dir, name):
     return 1 if problems else 0
 
 
+# RUN FIGURES
+# Each time file holds lines of "[step] SECONDS s KB KB" from /usr/bin/time.
+def times(path):
+    seconds, peak = [], []
+    try:
+        text = path.read_text()
+    except OSError:
+        return None, None
+    for line in text.splitlines():
+        match = re.search(r"(\d+(?:\.\d+)?) s (\d+) KB$", line.strip())
+        if match:
+            seconds.append(float(match.group(1)))
+            peak.append(int(match.group(2)))
+    if not seconds:
+        return None, None
+    return sum(seconds), max(peak)
+
+
+def hold_buffers(logs):
+    counts = []
+    for step in ("4_1_cts", "5_1_grt"):
+        try:
+            found = re.findall(r"RSZ-0032\] Inserted (\d+) hold buffers", (logs / f"{step}.log").read_text())
+        except OSError:
+            found = []
+        counts.append(str(sum(int(count) for count in found)) if found else "-")
+    return "+".join(counts)
+
+
+def equivalence(path):
+    try:
+        lines = path.read_text().splitlines()
+    except OSError:
+        return "not run"
+    if not lines or not lines[0].startswith("exit "):
+        return "unparsed"
+    status = lines[0].split()[1]
+    if status == "0" and any("Verdict: EQUIVALENT" in line for line in lines[1:]):
+        return "equivalent"
+    return f"exit {status}"
+
+
+def source(path):
+    try:
+        lines = path.read_text().splitlines()
+    except OSError:
+        return "-"
+    changed = sum(1 for line in lines if line.startswith("changed "))
+    return lines[0][:7] + (f"+{changed} changed" if changed else "")
+
+
+def seconds(value):
+    return "-" if value is None else f"{value:.0f}"
+
+
 # EVERY BLOCK
+# A block passes if its layout summary passes and its routed netlist is proved.
 def table(pnr_dir, names):
     base = pathlib.Path(pnr_dir)
-    columns = ["block", "status"] + FIELDS
+    columns = ["block", "status", "rtl"] + FIELDS + [
+        "equivalence", "synth_s", "layout_s", "layout_GB", "equiv_s", "hold_buffers"]
     rows = []
     failed = 0
     for name in names:
@@ -98,9 +155,17 @@ def table(pnr_dir, names):
                 values[key] = value
         except OSError:
             pass
-        if values["status"] != "pass":
+        values["equivalence"] = equivalence(base / f"equiv_{name}/result.txt")
+        if values["status"] != "pass" or values["equivalence"] != "equivalent":
             failed = 1
         values["status"] = values["status"].split(" (")[0]
+        values["rtl"] = source(base / f"source_{name}.txt")
+        values["synth_s"] = seconds(times(base / f"time_synth_{name}.txt")[0])
+        layout, peak = times(base / f"time_{name}.txt")
+        values["layout_s"] = seconds(layout)
+        values["layout_GB"] = "-" if peak is None else f"{peak / 1048576:.1f}"
+        values["equiv_s"] = seconds(times(base / f"equiv_{name}/time.txt")[0])
+        values["hold_buffers"] = hold_buffers(base / "logs/asap7" / name / "base")
         rows.append([str(values.get(column, "-")) for column in columns])
     widths = [max(len(column), *(len(row[index]) for row in rows)) for index, column in enumerate(columns)]
     for row in [columns] + rows:
