@@ -49,10 +49,12 @@ Targets
      - proves the synthesized corner crosspoint equal to its RTL
      - ``build/syn/equiv_xp/``
    * - ``make pnr``
-     - places and routes every block of ``syn/pnr/blocks.mk``, checks each
-       routed netlist against its RTL and prints the table; fails on a
-       missing figure, a DRC, an unrouted net, a negative slack or a check
-       that is not proved
+     - places and routes every block of ``syn/pnr/blocks.mk``, or those of
+       ``PNR_BLOCKS`` given on the command line, one after another, checks
+       each routed netlist against its RTL and prints one table with the
+       figures, run times and hold buffers of each; fails on a missing
+       figure, a DRC, an unrouted net, a negative slack or a check that is
+       not proved
      - ``build/pnr/``, ``build/pnr/table.txt``
    * - ``make pnr-<block>``
      - the layout of one block, timed at both corners after routing
@@ -72,7 +74,10 @@ Targets
 
 Settings live outside the tool folder. ``syn/platform.mk`` names the cell
 libraries, LEF and wire values of the installed platform, which are read in
-place and never copied. ``syn/units.mk`` gives each synthesized unit its top
+place under ``FLOW_HOME`` and never copied. Only the targets above read them,
+and each stops at once with a plain message when ``FLOW_HOME`` is unset or a
+platform file is missing, so lint, elaboration and the tests need no
+variable of the layout flow. ``syn/units.mk`` gives each synthesized unit its top
 module, file lists and parameters. ``syn/pnr/blocks.mk`` lists the blocks
 that are laid out and the reduced sizes of those that need them,
 ``syn/pnr/config.mk`` holds the flow variables of the layout for every block,
