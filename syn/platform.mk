@@ -44,6 +44,7 @@ PLATFORM_FILES = $(FLOW_HOME)/Makefile $(ASAP7_WC_LIBS) $(ASAP7_BC_LIBS) $(ASAP7
 platform-check:
 	@test -n "$(FLOW_HOME)" || \
 	  { echo "FLOW_HOME is not set. Set it to the OpenROAD-flow-scripts flow folder."; exit 1; }
+	@test -d $(ASAP7_DIR) || { echo "FLOW_HOME=$(FLOW_HOME): no platforms/asap7 folder"; exit 1; }
 	@missing=0; \
 	for file in $(PLATFORM_FILES); do \
 	  test -f $$file || { echo "FLOW_HOME=$(FLOW_HOME): no $${file#$(FLOW_HOME)/}"; missing=1; }; \
