@@ -30,10 +30,15 @@ CI_FIRST_STEPS := mutants test-top formal elab lint test-hn
 CI_STEPS = $(CI_FIRST_STEPS) $(filter-out $(CI_FIRST_STEPS),$(UNIT_TESTS)) test-formal-sva \
   coverage
 
+# Under make -n the steps are listed and not run, so there is nothing to sum
+# up, and the folder is made on the line that make runs even then.
+DRY_RUN = $(findstring n,$(firstword -$(MAKEFLAGS)))
+
 ci:
-	@mkdir -p $(CI_LOGS)
 	@rm -rf $(CI_LOGS)/*.log $(CI_LOGS)/*.time $(COVERAGE_DATA)
-	@status=0; \
+	@mkdir -p $(CI_LOGS); \
+	$(if $(DRY_RUN),$(MAKE) --no-print-directory $(addprefix ci-,$(CI_STEPS)); exit;) \
+	status=0; \
 	TIMEFORMAT="%0R s wall, %0U s user, %0S s system"; \
 	{ time { $(MAKE) --no-print-directory -j $(CI_JOBS) --output-sync=target \
 	  $(addprefix ci-,$(CI_STEPS)) || status=1; }; } 2> $(CI_LOGS)/all.time; \
@@ -99,17 +104,13 @@ coverage:
 # LINT
 LINT_WAIVERS := rtl/lint/waivers.vlt $(filter-out rtl/lint/waivers.vlt,$(wildcard rtl/*/*.vlt))
 
-# The large build differs from the small one in its parameters alone. Verilator
-# lints both, because its width and unused-signal warnings depend on the sizes.
-# slang, which reports language errors and no width warnings here, lints the
-# small build only. The large build's elaboration is also checked by make elab.
 LINT_VERILATOR_TOPS := $(TOPS)
-LINT_SLANG_TOPS := lse_noc_small
+LINT_SLANG_TOPS := $(TOPS)
 
 lint: lint-verilator lint-slang
 
-# One target per top, so that under make -j the large build's lint, the
-# longest, does not wait for the small one.
+# One target per top and linter, so that under make -j the large build's lint,
+# the longest, does not wait for the small one.
 lint-verilator: $(addprefix lint-verilator-,$(LINT_VERILATOR_TOPS))
 	@echo "lint-verilator: $(words $(LINT_VERILATOR_TOPS)) passed, 0 failed"
 
@@ -117,12 +118,12 @@ lint-verilator-%:
 	@echo "lint $* (verilator)"
 	@verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$*.f --top-module $*
 
-lint-slang:
-	@for top in $(LINT_SLANG_TOPS); do \
-	  echo "lint $$top (slang)"; \
-	  slang -q --top $$top -f rtl/$$top.f; \
-	done
+lint-slang: $(addprefix lint-slang-,$(LINT_SLANG_TOPS))
 	@echo "lint-slang: $(words $(LINT_SLANG_TOPS)) passed, 0 failed"
+
+lint-slang-%:
+	@echo "lint $* (slang)"
+	@slang -q --top $* -f rtl/$*.f
 
 # ELABORATION
 elab:
