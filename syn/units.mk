@@ -36,11 +36,11 @@ lse_xp_middle_PARAMS := X=1 Y=1 Dim=4 DevPorts=2 DevPresent=4'b0011 DevPages=32'
 # Cluster 0
 lse_cluster_port_small_TOP := lse_cluster_port
 lse_cluster_port_small_FILES := $(UNIT_FILES_CP)
-lse_cluster_port_small_PARAMS := NodeId=7'h00 ClusterIndex=0 Slices=2 SliceIds=56'h00000000001502 MiscId=7'h04
+lse_cluster_port_small_PARAMS := NodeId=7'h00 ClusterIndex=0 Slices=2 SliceIds=56'h00000000001502 MiscId=7'h04 IoHomeId=7'h2C
 
 lse_cluster_port_large_TOP := lse_cluster_port
 lse_cluster_port_large_FILES := $(UNIT_FILES_CP)
-lse_cluster_port_large_PARAMS := NodeId=7'h00 ClusterIndex=0 Slices=8 SliceIds=56'hf4ea912d4aa102 MiscId=7'h04
+lse_cluster_port_large_PARAMS := NodeId=7'h00 ClusterIndex=0 Slices=8 SliceIds=56'hf4ea912d4aa102 MiscId=7'h04 IoHomeId=7'h7C
 
 # Memory port 0, the same in both builds
 lse_mem_port_TOP := lse_mem_port

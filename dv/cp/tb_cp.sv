@@ -1,14 +1,19 @@
-module tb;
+module tb #(
+    parameter bit LargeBuild = 1'b0
+);
 
   import lse_pkg::*;
 
   // BUILD OF THE PORT UNDER TEST
+  // Cluster 0 of the small build, or with LargeBuild set of the large one.
   localparam node_id_t NodeId = 7'h00;
   localparam node_id_t MiscId = 7'h04;
-  localparam node_id_t Slice0 = 7'h02;
-  localparam node_id_t Slice1 = 7'h2a;
+  localparam int Slices = LargeBuild ? 8 : 2;
+  localparam logic [7:0][6:0] SliceIds = LargeBuild ? 56'hf4ea912d4aa102 : 56'h00000000001502;
+  localparam node_id_t IoHomeId = LargeBuild ? 7'h7c : 7'h2c;
+  localparam node_id_t Slice0 = SliceIds[0];
+  localparam node_id_t Slice1 = SliceIds[1];
   localparam node_id_t OtherCluster = 7'h10;
-  localparam logic [7:0][6:0] SliceIds = {7'h0, 7'h0, 7'h0, 7'h0, 7'h0, 7'h0, Slice1, Slice0};
   localparam int ReqEntries = 64;
   localparam int SnpEntries = 32;
   localparam int UpDepth = 8;  // credits the port grants per cluster channel
@@ -95,9 +100,10 @@ module tb;
   lse_cluster_port #(
       .NodeId      (NodeId),
       .ClusterIndex(0),
-      .Slices      (2),
+      .Slices      (Slices),
       .SliceIds    (SliceIds),
       .MiscId      (MiscId),
+      .IoHomeId    (IoHomeId),
       .ReqEntries  (ReqEntries),
       .SnpEntries  (SnpEntries)
   ) dut (
@@ -183,7 +189,7 @@ module tb;
   function automatic bit is_write(req_op_e op);
     return op inside {REQ_WRITE_EVICT_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_BACK_PTL,
                       REQ_WRITE_BACK_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL,
-                      REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL, REQ_DVM_OP};
+                      REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL};
   endfunction
 
   function automatic bit is_copyback(req_op_e op);
@@ -204,11 +210,10 @@ module tb;
 
   task automatic ref_map_reset();
     for (int r = 0; r < 16; r++) ref_region_valid[r] = 0;
-    ref_hash_valid = 1;
-    ref_hash_slices = 2;
-    ref_hash_mask = (64'd1 << 42) - 1;
-    ref_hash_target[0] = Slice0;
-    ref_hash_target[1] = Slice1;
+    ref_hash_valid  = 1;
+    ref_hash_slices = Slices;
+    ref_hash_mask   = (64'd1 << 42) - 1;
+    for (int t = 0; t < 8; t++) ref_hash_target[t] = t < Slices ? SliceIds[t] : Slice0;
   endtask
 
   function automatic node_id_t ref_target(pa_t addr, bit dvm);
@@ -1710,23 +1715,6 @@ module tb;
     wait_cycles(5);
     cfg_read(12'h308, value);
     check(value[22:16] == 0, "returned grant no longer counted");
-    // 17 grants from distinct homes and classes: the 17th finds no slot
-    for (int g = 0; g < 17; g++) begin
-      flit = '0;
-      flit.tgt_id = NodeId;
-      flit.src_id = node_id_t'(7'h02 + 7'((g / 4) * 16));
-      flit.opcode = RSP_PCRD_GRANT;
-      flit.pcrd_type = 2'(g % 4);
-      xp_rsp_tx.push_back(seal_rsp(flit));
-    end
-    `WAIT_FOR(xp_pcrd_returns.size() == 2, 200, "grant with no slot returned at once")
-    if (xp_pcrd_returns.size() == 2) begin
-      check(xp_pcrd_returns[1].tgt_id == 7'h42 && xp_pcrd_returns[1].pcrd_type == 2'd0,
-            "returned to the right home and class");
-    end
-    wait_cycles(5);
-    cfg_read(12'h308, value);
-    check(value[22:16] == 16, $sformatf("16 unused grants counted (%0d)", value[22:16]));
     check(!cp_hn_isolate, "no isolation");
   endtask
 
@@ -1975,6 +1963,328 @@ module tb;
     common_end_checks();
   endtask
 
+  // TEST: DVMOP COMPLETIONS
+  // The misc node completes a DVMOp with one Comp, so its entry must be free
+  // after the Comp, or after the CompAck when one was asked for.
+  task automatic test_dvm();
+    logic [31:0] value;
+    int freed;
+    test_name = "dvm";
+    reset_all(1);
+    freed = 0;
+    for (int i = 0; i < ReqEntries + 6; i++) begin
+      send_request_ack(REQ_DVM_OP, 48'h40 * 48'(i), 1'b0);
+      `WAIT_FOR(cl_completed == i + 1, 200, $sformatf("DVMOp %0d completes", i))
+      cfg_read(12'h308, value);
+      if (value[6:0] == 0) freed++;
+    end
+    check(freed == ReqEntries + 6, $sformatf(
+          "each DVMOp frees its entry on its Comp (%0d of %0d)", freed, ReqEntries + 6));
+    for (int i = 0; i < 4; i++) begin
+      send_request_ack(REQ_DVM_OP, 48'h1_0000 + 48'h40 * 48'(i), 1'b1);
+    end
+    `WAIT_FOR(cl_completed == ReqEntries + 10 && home_acks == 4, 400,
+              "DVMOps with ExpCompAck complete and their CompAcks reach the misc node")
+    wait_cycles(10);
+    cfg_read(12'h308, value);
+    check(value[6:0] == 0, $sformatf("DVMOps with ExpCompAck free their entries %08x", value));
+    send_request(REQ_READ_ONCE, 48'h2_0000);
+    `WAIT_FOR(cl_completed == ReqEntries + 11, 200, "a ReadOnce after the DVMOps completes")
+    `WAIT_FOR(home_by_dbid.size() == 0, 100, "every CompAck reached its home")
+    check(home_write_beats == 0 && xp_other_dat.size() == 0, "no write data sent for a DVMOp");
+    common_end_checks();
+  endtask
+
+  // TEST: READRECEIPT OF AN ORDERED READNOSNP TO THE I/O HOME
+  task automatic expect_occupancy(int requests, string what);
+    logic [31:0] value;
+    cfg_read(12'h308, value);
+    check(value[6:0] == 7'(requests), $sformatf("%s (%0d in flight)", what, value[6:0]));
+  endtask
+
+  task automatic send_receipt(req_flit_t request);
+    rsp_flit_t flit;
+    flit = '0;
+    flit.tgt_id = NodeId;
+    flit.src_id = request.tgt_id;
+    flit.txn_id = request.txn_id;
+    flit.opcode = RSP_READ_RECEIPT;
+    xp_rsp_tx.push_back(seal_rsp(flit));
+  endtask
+
+  task automatic send_ordered_read(pa_t addr, order_e order);
+    cluster_request(REQ_READ_NO_SNP, addr);
+    cl_req_tx[$].order = order;
+    cl_req_tx[$].exp_comp_ack = 1'b0;
+    cl_req_tx[$] = seal_req(cl_req_tx[$]);
+    cl_req_expected.push_back(cl_req_tx[$]);
+  endtask
+
+  task automatic test_read_receipt();
+    req_flit_t request;
+    int cluster_txn;
+    test_name = "read_receipt";
+    reset_all(1);
+    home_auto = 0;
+    cl_auto_respond = 0;
+    cl_next_txn = 341;
+    // region 0: 1 MiB at 0x40_0000_0000 to the I/O home
+    cfg_write(12'h100, 32'h0);
+    cfg_write(12'h104, 32'h0000_0040);
+    cfg_write(12'h108, 32'h8000_0000 | (32'(IoHomeId) << 16) | 32'd20);
+    ref_region_valid[0] = 1;
+    ref_region_base[0] = 64'h40_0000_0000;
+    ref_region_size[0] = 20;
+    ref_region_target[0] = IoHomeId;
+
+    // ReadReceipt after both CompData beats
+    cluster_txn = cl_next_txn;
+    send_ordered_read(48'h40_0000_0040, ORDER_REQUEST);
+    `WAIT_FOR(home_requests == 1, 100, "ordered ReadNoSnp reaches the I/O home")
+    request = home_last_request;
+    check(request.tgt_id == IoHomeId, "ordered ReadNoSnp mapped to the I/O home");
+    for (int b = 0; b < 2; b++)
+      xp_dat_tx.push_back(completion_beat(request, IoHomeId, b, RESP_UC, 1'b0));
+    `WAIT_FOR(cl_dat_rx.size() == 2, 100, "CompData delivered ahead of the ReadReceipt")
+    wait_cycles(5);
+    expect_occupancy(1, "entry held for the ReadReceipt after the CompData");
+    send_receipt(request);
+    `WAIT_FOR(cl_rsp_rx.size() == 1, 100, "late ReadReceipt delivered")
+    if (cl_rsp_rx.size() == 1) begin
+      check(cl_rsp_rx[0].opcode == RSP_READ_RECEIPT && int'(cl_rsp_rx[0].txn_id) == cluster_txn,
+            $sformatf(
+            "late ReadReceipt carries the cluster's TxnID (%0d, expected %0d)",
+            cl_rsp_rx[0].txn_id,
+            cluster_txn
+            ));
+    end
+    wait_cycles(5);
+    expect_occupancy(0, "entry freed by the ReadReceipt");
+    cl_rsp_rx.delete();
+    cl_dat_rx.delete();
+
+    // ReadReceipt ahead of the CompData
+    cluster_txn = cl_next_txn;
+    send_ordered_read(48'h40_0000_0080, ORDER_ENDPOINT);
+    `WAIT_FOR(home_requests == 2, 100, "second ordered ReadNoSnp reaches the I/O home")
+    request = home_last_request;
+    send_receipt(request);
+    `WAIT_FOR(cl_rsp_rx.size() == 1, 100, "early ReadReceipt delivered")
+    if (cl_rsp_rx.size() == 1) begin
+      check(int'(cl_rsp_rx[0].txn_id) == cluster_txn,
+            "early ReadReceipt carries the cluster's TxnID");
+    end
+    wait_cycles(5);
+    expect_occupancy(1, "entry held for the CompData after the ReadReceipt");
+    for (int b = 0; b < 2; b++)
+      xp_dat_tx.push_back(completion_beat(request, IoHomeId, b, RESP_UC, 1'b0));
+    `WAIT_FOR(cl_dat_rx.size() == 2, 100, "CompData after the ReadReceipt delivered")
+    wait_cycles(5);
+    expect_occupancy(0, "entry freed by the CompData");
+    cl_rsp_rx.delete();
+    cl_dat_rx.delete();
+
+    // no ReadReceipt is owed by an unordered read or by a slice
+    begin
+      req_flit_t to_io;
+      req_flit_t to_slice;
+      send_ordered_read(48'h40_0000_00c0, ORDER_NONE);
+      `WAIT_FOR(home_requests == 3, 100, "unordered ReadNoSnp reaches the I/O home")
+      to_io = home_last_request;
+      send_ordered_read(48'h1_0000, ORDER_REQUEST);
+      `WAIT_FOR(home_requests == 4, 100, "ordered ReadNoSnp reaches a slice")
+      to_slice = home_last_request;
+      check(to_slice.tgt_id == ref_target(48'h1_0000, 0), "ordered read to a slice mapped");
+      for (int b = 0; b < 2; b++) begin
+        xp_dat_tx.push_back(completion_beat(to_io, IoHomeId, b, RESP_UC, 1'b0));
+        xp_dat_tx.push_back(completion_beat(to_slice, to_slice.tgt_id, b, RESP_UC, 1'b0));
+      end
+    end
+    `WAIT_FOR(cl_dat_rx.size() == 4, 100, "unordered and slice reads completed")
+    wait_cycles(5);
+    expect_occupancy(0, "no ReadReceipt awaited from an unordered read or a slice");
+    check(!cp_hn_isolate, "no isolation");
+    common_end_checks();
+  endtask
+
+  // TEST: GRANTS OF EVERY HOME AND CLASS
+  // The cluster keeps a grant of every pair that a home of the build can
+  // send. None is handed back, and a resend or a PCrdReturn uses each. A grant
+  // of a pair no home sends goes back at once and never reaches the cluster.
+  localparam int GrantPairs = Slices * 4 + 3;
+
+  function automatic node_id_t grant_pair_home(int pair);
+    if (pair < Slices * 4) return SliceIds[pair/4];
+    if (pair < Slices * 4 + 2) return MiscId;
+    return IoHomeId;
+  endfunction
+
+  function automatic pcrd_type_t grant_pair_class(int pair);
+    if (pair < Slices * 4) return 2'(pair % 4);
+    if (pair < Slices * 4 + 2) return 2'(pair - Slices * 4);
+    return 2'd0;
+  endfunction
+
+  task automatic send_grant(node_id_t home, pcrd_type_t grant_class);
+    rsp_flit_t flit;
+    flit = '0;
+    flit.tgt_id = NodeId;
+    flit.src_id = home;
+    flit.opcode = RSP_PCRD_GRANT;
+    flit.pcrd_type = grant_class;
+    xp_rsp_tx.push_back(seal_rsp(flit));
+  endtask
+
+  // an address of the hashed group that maps to the given slice
+  function automatic pa_t slice_address(node_id_t slice, int salt);
+    pa_t addr;
+    for (int i = 0; i < 4096; i++) begin
+      addr = 48'h3_0000 + 48'((salt * 4096 + i) * 64);
+      if (ref_target(addr, 0) == slice) return addr;
+    end
+    return '0;
+  endfunction
+
+  task automatic test_grant_pairs();
+    logic [31:0] value;
+    int grants;
+    int uses;
+    int counted[int];
+    int returned[int];
+    bit pair_match;
+    test_name = "grant_pairs";
+    reset_all(1);
+    home_auto = 0;
+    cl_auto_respond = 0;
+    cfg_write(12'h300, 32'd0);
+    cfg_write(12'h100, 32'h0);
+    cfg_write(12'h104, 32'h0000_0040);
+    cfg_write(12'h108, 32'h8000_0000 | (32'(IoHomeId) << 16) | 32'd20);
+    ref_region_valid[0] = 1;
+    ref_region_base[0] = 64'h40_0000_0000;
+    ref_region_size[0] = 20;
+    ref_region_target[0] = IoHomeId;
+
+    // one grant of every pair, two of every fourth
+    grants = 0;
+    for (int p = 0; p < GrantPairs; p++) begin
+      repeat ((p % 4 == 0) ? 2 : 1) begin
+        send_grant(grant_pair_home(p), grant_pair_class(p));
+        grants++;
+      end
+    end
+    `WAIT_FOR(cl_rsp_rx.size() == grants, 400,
+              $sformatf("every grant of the %0d pairs delivered (%0d of %0d)", GrantPairs,
+                        cl_rsp_rx.size(), grants))
+    wait_cycles(10);
+    check(xp_pcrd_returns.size() == 0, $sformatf(
+          "no grant of a home's pair handed back (%0d returned)", xp_pcrd_returns.size()));
+    cfg_read(12'h308, value);
+    check(value[22:16] == 7'(grants), $sformatf(
+          "%0d unused grants counted (%0d)", grants, value[22:16]));
+
+    // pairs that no home sends
+    send_grant(OtherCluster, 2'd0);
+    send_grant(MiscId, 2'd2);
+    send_grant(IoHomeId, 2'd3);
+    `WAIT_FOR(xp_pcrd_returns.size() == 3, 200, "grants of other pairs returned at once")
+    wait_cycles(10);
+    check(cl_rsp_rx.size() == grants, "grants of other pairs never reach the cluster");
+    if (xp_pcrd_returns.size() == 3) begin
+      check(
+          xp_pcrd_returns[0].tgt_id == OtherCluster && xp_pcrd_returns[0].pcrd_type == 2'd0 &&
+            xp_pcrd_returns[1].tgt_id == MiscId && xp_pcrd_returns[1].pcrd_type == 2'd2 &&
+            xp_pcrd_returns[2].tgt_id == IoHomeId && xp_pcrd_returns[2].pcrd_type == 2'd3,
+          "each returned to its sender and class");
+    end
+    xp_pcrd_returns.delete();
+    cfg_read(12'h308, value);
+    check(value[22:16] == 7'(grants), "grants of other pairs not counted");
+
+    // The cluster hands back the Sync grant and resends with every other one,
+    // so each use is mapped to its home by the address map.
+    for (int p = 0; p < GrantPairs; p++) begin
+      if (grant_pair_home(p) == MiscId && grant_pair_class(p) == 2'd1) begin
+        req_flit_t give_back;
+        give_back = '0;
+        give_back.tgt_id = MiscId;
+        give_back.src_id = NodeId;
+        give_back.opcode = REQ_PCRD_RETURN;
+        give_back.pcrd_type = 2'd1;
+        cl_req_tx.push_back(seal_req(give_back));
+      end
+    end
+    `WAIT_FOR(xp_pcrd_returns.size() == 1, 100, "the cluster's PCrdReturn leaves the port")
+    uses = 0;
+    for (int p = 0; p < GrantPairs; p++) begin
+      if (grant_pair_home(p) == MiscId && grant_pair_class(p) == 2'd1) continue;
+      repeat ((p % 4 == 0) ? 2 : 1) begin
+        req_op_e opcode;
+        pa_t addr;
+        if (grant_pair_home(p) == MiscId) begin
+          opcode = REQ_DVM_OP;
+          addr   = 48'h40 * 48'(uses);
+        end else if (grant_pair_home(p) == IoHomeId) begin
+          opcode = REQ_READ_NO_SNP;
+          addr   = 48'h40_0000_0000 + 48'h40 * 48'(uses);
+        end else begin
+          opcode = REQ_READ_ONCE;
+          addr   = slice_address(grant_pair_home(p), uses);
+        end
+        cluster_request(opcode, addr);
+        cl_req_tx[$].allow_retry = 1'b0;
+        cl_req_tx[$].pcrd_type = grant_pair_class(p);
+        cl_req_tx[$].qos = {grant_pair_class(p), 2'b00};
+        cl_req_tx[$] = seal_req(cl_req_tx[$]);
+        cl_req_expected.push_back(cl_req_tx[$]);
+        uses++;
+      end
+    end
+    `WAIT_FOR(cl_req_tx.size() == 0 && cl_req_expected.size() == 0, 600,
+              $sformatf("%0d resends leave the port", uses))
+    wait_cycles(10);
+    cfg_read(12'h308, value);
+    check(value[22:16] == 0, $sformatf("every grant used (%0d left)", value[22:16]));
+    check(!cp_hn_isolate, "no isolation with the grants held");
+    common_end_checks();
+
+    // held again, then handed back by the isolation proxy
+    counted.delete();
+    returned.delete();
+    xp_pcrd_returns.delete();
+    cl_rsp_rx.delete();
+    grants = 0;
+    for (int p = 0; p < GrantPairs; p++) begin
+      int key;
+      key = int'({grant_pair_home(p), grant_pair_class(p)});
+      counted[key] = 0;
+      repeat ((p % 4 == 1) ? 3 : 1) begin
+        send_grant(grant_pair_home(p), grant_pair_class(p));
+        counted[key]++;
+        grants++;
+      end
+    end
+    `WAIT_FOR(cl_rsp_rx.size() == grants, 400, "second round of grants delivered")
+    @(negedge clk);
+    cl_cp_rst_n = 1'b0;
+    `WAIT_FOR(xp_pcrd_returns.size() == grants, 400,
+              $sformatf("isolation returns every held grant (%0d of %0d)", xp_pcrd_returns.size(),
+                        grants))
+    wait_cycles(20);
+    check(xp_pcrd_returns.size() == grants, "no grant returned twice");
+    foreach (xp_pcrd_returns[i]) begin
+      int key;
+      key = int'({xp_pcrd_returns[i].tgt_id, xp_pcrd_returns[i].pcrd_type});
+      if (!returned.exists(key)) returned[key] = 0;
+      returned[key]++;
+    end
+    pair_match = counted.size() == returned.size();
+    foreach (counted[k]) if (!returned.exists(k) || returned[k] != counted[k]) pair_match = 0;
+    check(pair_match, "each grant returned to its home and class");
+    cfg_read(12'h308, value);
+    check(value[22:16] == 0, "no grant left after the proxy returns");
+  endtask
+
   // TEST: DIRECT CACHE TRANSFER CUT BY A SILENT OWNER
   // The owner stops after one forwarded beat or none. As requester, the port
   // waits for the rest, which comes poisoned from the owner's port or from the
@@ -2122,24 +2432,36 @@ module tb;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    test_startup();
-    test_traffic();
-    test_address_map();
-    test_request_cap();
-    test_snoop_full();
-    test_domain_exit();
-    test_domain_rule();
-    test_link_cycle();
-    test_partner_reset();
-    test_timeout();
-    test_retry();
-    test_forward();
-    test_snoop_data();
-    test_timeout_bounds();
-    test_link_faults();
-    test_parity();
-    test_completion_forms();
-    test_dct_cut();
+    if (LargeBuild) begin
+      test_startup();
+      test_traffic();
+      test_retry();
+      test_dvm();
+      test_read_receipt();
+      test_grant_pairs();
+    end else begin
+      test_startup();
+      test_traffic();
+      test_address_map();
+      test_request_cap();
+      test_snoop_full();
+      test_domain_exit();
+      test_domain_rule();
+      test_link_cycle();
+      test_partner_reset();
+      test_timeout();
+      test_retry();
+      test_forward();
+      test_snoop_data();
+      test_timeout_bounds();
+      test_link_faults();
+      test_parity();
+      test_completion_forms();
+      test_dct_cut();
+      test_dvm();
+      test_read_receipt();
+      test_grant_pairs();
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "cluster port tests failed");
     $finish;

@@ -11,6 +11,7 @@ module lse_cluster_port
     parameter int unsigned            Slices       = 2,
     parameter logic        [7:0][6:0] SliceIds     = '0,
     parameter node_id_t               MiscId       = '0,
+    parameter node_id_t               IoHomeId     = '0,
     parameter int unsigned            ReqEntries   = 64,
     parameter int unsigned            SnpEntries   = 32
 ) (
@@ -226,12 +227,13 @@ module lse_cluster_port
   logic snp_empty;
   logic snp_expired;
   logic grant_add;
-  logic grant_slot_ready;
+  logic grant_tracked;
+  logic grants_held;
   logic [GrantCountWidth-1:0] grants_unused;
   logic grant_expired;
   cfg_req_t cfg_sam;
   cfg_rsp_t sam_cfg;
-  logic grant_return_valid;  // grant with no slot, handed straight back
+  logic grant_return_valid;  // grant of no tracked pair, handed straight back
   node_id_t grant_return_home;
   pcrd_type_t grant_return_class;
   logic req_return_go;
@@ -246,6 +248,7 @@ module lse_cluster_port
       .Slices    (Slices),
       .SliceIds  (SliceIds),
       .MiscId    (MiscId),
+      .IoHomeId  (IoHomeId),
       .ReqEntries(ReqEntries),
       .SnpEntries(SnpEntries)
   ) u_upstream (
@@ -294,7 +297,8 @@ module lse_cluster_port
       .snp_empty            (snp_empty),
       .snp_expired          (snp_expired),
       .grant_add            (grant_add),
-      .grant_slot_ready     (grant_slot_ready),
+      .grant_tracked        (grant_tracked),
+      .grants_held          (grants_held),
       .grants_unused        (grants_unused),
       .grant_expired        (grant_expired),
       .cfg_sam              (cfg_sam),
@@ -313,7 +317,7 @@ module lse_cluster_port
   // RSP, DAT AND SNP: FABRIC TO CLUSTER
   logic xp_rsp_deliver;
   logic xp_rsp_hdr_bad;
-  logic grant_blocked;
+  logic grant_untracked;
   logic [7:0] retries_waiting;
   logic xp_dat_deliver;
   logic xp_dat_hdr_bad;
@@ -337,9 +341,9 @@ module lse_cluster_port
       .xp_rsp_update        (xp_rsp_update),
       .xp_rsp_lookup_txn    (xp_rsp_lookup_txn),
       .xp_rsp_lookup_exp_ack(xp_rsp_lookup_exp_ack),
-      .grant_slot_ready     (grant_slot_ready),
+      .grant_tracked        (grant_tracked),
       .grant_add            (grant_add),
-      .grant_blocked        (grant_blocked),
+      .grant_untracked      (grant_untracked),
       .grant_return_valid   (grant_return_valid),
       .grant_return_home    (grant_return_home),
       .grant_return_class   (grant_return_class),
@@ -378,7 +382,7 @@ module lse_cluster_port
   );
 
   // LINK
-  assign nothing_owed = req_empty && snp_empty && grants_unused == '0 &&
+  assign nothing_owed = req_empty && snp_empty && !grants_held &&
       retries_waiting == '0 && domain_state == DOMAIN_OUT && !xp_rsp_valid && !xp_dat_valid;
 
   lse_cp_link #(
@@ -457,12 +461,13 @@ module lse_cluster_port
       .snp_expired       (snp_expired),
       .snp_busy          (snp_busy),
       .grant_expired     (grant_expired),
+      .grants_held       (grants_held),
       .grants_unused     (grants_unused),
       .retries_waiting   (retries_waiting),
       .grant_return_valid(grant_return_valid),
       .xp_rsp_valid      (xp_rsp_valid),
       .xp_rsp_deliver    (xp_rsp_deliver),
-      .grant_blocked     (grant_blocked),
+      .grant_untracked   (grant_untracked),
       .xp_dat_valid      (xp_dat_valid),
       .xp_dat_deliver    (xp_dat_deliver),
       .xp_snp_valid      (xp_snp_valid),

@@ -54,7 +54,14 @@ module lse_cluster_port_chk
     input logic [$clog2(ReqEntries):0] req_busy,
     input logic [$clog2(SnpEntries):0] snp_busy,
     input logic [$clog2(XpSnpDepth+1)-1:0] snp_granted,
-    input logic [$clog2(XpSnpDepth+1)-1:0] xp_snp_fill
+    input logic [$clog2(XpSnpDepth+1)-1:0] xp_snp_fill,
+
+    input logic grant_popped,
+    input logic grant_delivered,
+    input logic grant_add,
+    input logic grant_untracked,
+    input logic proxy_grant_valid,
+    input logic proxy_grant_held
 );
 
   // CREDITS FROM THE PORT TO THE CLUSTER
@@ -128,6 +135,17 @@ module lse_cluster_port_chk
   a_snp_granted_covers_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_granted >= xp_snp_fill && 32'(snp_granted) <= XpSnpDepth);
+
+  // GRANTS
+  a_grant_kept_or_returned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_popped |-> grant_add != grant_untracked);
+
+  a_grant_delivered_is_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_delivered |-> grant_add);
+
+  a_proxy_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n) proxy_grant_valid |-> proxy_grant_held);
 
   // DOMAIN AND ISOLATION
   logic forwarding_q;

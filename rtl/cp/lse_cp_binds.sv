@@ -46,5 +46,11 @@ bind lse_cluster_port lse_cluster_port_chk #(
     .req_busy         (req_busy),
     .snp_busy         (snp_busy),
     .snp_granted      (u_buffers.snp_granted_q),
-    .xp_snp_fill      (xp_snp_fill)
+    .xp_snp_fill      (xp_snp_fill),
+    .grant_popped     (xp_rsp_pop && xp_rsp_head.opcode == RSP_PCRD_GRANT),
+    .grant_delivered  (xp_rsp_deliver && xp_rsp_head.opcode == RSP_PCRD_GRANT),
+    .grant_add        (grant_add),
+    .grant_untracked  (grant_untracked),
+    .proxy_grant_valid(u_upstream.proxy_grant_valid),
+    .proxy_grant_held (|(u_upstream.u_grant_table.proxy_pick_q & u_upstream.u_grant_table.nonzero))
 );

@@ -36,13 +36,14 @@ module lse_cp_control
     input  logic                                snp_expired,
     input  logic          [    SnpIndexWidth:0] snp_busy,
     input  logic                                grant_expired,
+    input  logic                                grants_held,
     input  logic          [GrantCountWidth-1:0] grants_unused,
     input  logic          [                7:0] retries_waiting,
     input  logic                                grant_return_valid,
     // deliveries to the cluster
     input  logic                                xp_rsp_valid,
     input  logic                                xp_rsp_deliver,
-    input  logic                                grant_blocked,
+    input  logic                                grant_untracked,
     input  logic                                xp_dat_valid,
     input  logic                                xp_dat_deliver,
     input  logic                                xp_snp_valid,
@@ -128,7 +129,7 @@ module lse_cp_control
   // A cluster that stops taking flits would back up the mesh, so a delivery
   // held up for the timeout isolates the cluster too.
   assign delivery_stalled = !isolated_q &&
-      ((xp_rsp_valid && !grant_blocked && !xp_rsp_deliver) || (xp_dat_valid && !xp_dat_deliver) ||
+      ((xp_rsp_valid && !grant_untracked && !xp_rsp_deliver) || (xp_dat_valid && !xp_dat_deliver) ||
        (xp_snp_valid && forwarding && snp_alloc_ready && !down_snp_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,7 +143,7 @@ module lse_cp_control
       (link_drop || req_expired || snp_expired || grant_expired || stall_expired);
 
   assign clear_allowed = isolated_q && reset_seen_q && !hn_cp_purge_busy && req_empty &&
-      snp_empty && grants_unused == '0 && retries_waiting == '0 && !grant_return_valid;
+      snp_empty && !grants_held && retries_waiting == '0 && !grant_return_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,7 +205,7 @@ module lse_cp_control
 
   assign isolation_status = {
     clear_allowed,
-    grants_unused != '0 || retries_waiting != '0,
+    grants_held || retries_waiting != '0,
     !req_empty,
     hn_cp_purge_busy,
     reset_seen_q,

@@ -23,9 +23,9 @@ module lse_cp_ingress
     output logic             xp_rsp_update,
     input  txn_id_t          xp_rsp_lookup_txn,
     input  logic             xp_rsp_lookup_exp_ack,
-    input  logic             grant_slot_ready,
+    input  logic             grant_tracked,
     output logic             grant_add,
-    output logic             grant_blocked,
+    output logic             grant_untracked,
     output logic             grant_return_valid,
     output node_id_t         grant_return_home,
     output pcrd_type_t       grant_return_class,
@@ -76,7 +76,8 @@ module lse_cp_ingress
   dbid_t xp_rsp_new_dbid;
   logic xp_rsp_new_ack;
   logic [7:0] retries_waiting_q;
-  logic req_grant_return_q;  // grant with no slot, handed straight back
+  logic grant_blocked;
+  logic req_grant_return_q;  // grant of no tracked pair, handed straight back
   node_id_t req_grant_return_home_q;
   pcrd_type_t req_grant_return_class_q;
 
@@ -85,13 +86,16 @@ module lse_cp_ingress
   assign xp_rsp_is_grant = xp_rsp_head.opcode == RSP_PCRD_GRANT;
   assign xp_rsp_hdr_bad = xp_rsp_head.hdr_par != rsp_hdr_parity(xp_rsp_head);
 
-  // a grant with no slot waits while the previous one is still being returned
-  assign grant_blocked = xp_rsp_is_grant && !grant_slot_ready && req_grant_return_q;
-  assign xp_rsp_deliver = xp_rsp_valid && !isolated && !grant_blocked && down_rsp_ready;
-  assign xp_rsp_absorb = xp_rsp_valid && isolated && !grant_blocked;
+  // A grant goes either into the table or back to its sender, never also to
+  // the cluster. One of no tracked pair waits while the one before it is
+  // still being returned.
+  assign grant_untracked = xp_rsp_is_grant && !grant_tracked;
+  assign grant_blocked = grant_untracked && req_grant_return_q;
+  assign xp_rsp_deliver = xp_rsp_valid && !isolated && !grant_untracked && down_rsp_ready;
+  assign xp_rsp_absorb = xp_rsp_valid && (isolated || grant_untracked) && !grant_blocked;
   assign xp_rsp_pop = xp_rsp_deliver || xp_rsp_absorb;
   assign xp_rsp_update = xp_rsp_pop && xp_rsp_is_request;
-  assign grant_add = xp_rsp_pop && xp_rsp_is_grant && grant_slot_ready;
+  assign grant_add = xp_rsp_pop && xp_rsp_is_grant && grant_tracked;
   assign down_rsp_spend = xp_rsp_deliver || (down_rsp_return && !xp_rsp_deliver);
 
   // A completion asks for a CompAck when the home asks or the request did, so
@@ -123,7 +127,7 @@ module lse_cp_ingress
       req_grant_return_class_q <= '0;
       retries_waiting_q <= '0;
     end else begin
-      if (xp_rsp_pop && xp_rsp_is_grant && !grant_slot_ready) begin
+      if (xp_rsp_pop && grant_untracked) begin
         req_grant_return_q <= 1'b1;
         req_grant_return_home_q <= xp_rsp_head.src_id;
         req_grant_return_class_q <= xp_rsp_head.pcrd_type;

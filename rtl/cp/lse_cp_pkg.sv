@@ -6,8 +6,11 @@ package lse_cp_pkg;
   // TIME
   localparam int unsigned TimeWidth = 20;
   localparam int unsigned TimeoutReset = 4096;
-  localparam int unsigned GrantSlots = 16;
   localparam int unsigned GrantCountWidth = 7;
+
+  // GRANT CLASSES OF THE HOMES
+  localparam int unsigned MiscGrantClasses = 2;  // non-sync and Sync DVMOp
+  localparam int unsigned IoHomeGrantClasses = 1;
 
   typedef logic [TimeWidth-1:0] cp_time_t;
 
@@ -28,13 +31,16 @@ package lse_cp_pkg;
 
   // REQUEST CLASSES
   typedef struct packed {
-    logic expects_data;  // CompData, two beats
+    logic expects_data;     // CompData, two beats
     logic expects_comp;
-    logic expects_dbid;  // cluster owes two write data beats
+    logic expects_dbid;     // cluster owes two write data beats
     logic copyback;
+    logic expects_receipt;  // ReadReceipt, which may follow the CompData
   } req_class_t;
 
-  function automatic req_class_t classify_request(req_op_e opcode);
+  // The I/O home sends a ReadReceipt for every ordered ReadNoSnp it accepts,
+  // and no other home sends one.
+  function automatic req_class_t classify_request(req_op_e opcode, order_e order, logic to_io_home);
     req_class_t cls;
     cls = '0;
     case (opcode)
@@ -47,7 +53,7 @@ package lse_cp_pkg;
         cls.copyback = 1'b1;
       end
       REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_NO_SNP_FULL,
-      REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH, REQ_DVM_OP, REQ_ATOMIC_STORE: begin
+      REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH, REQ_ATOMIC_STORE: begin
         cls.expects_comp = 1'b1;
         cls.expects_dbid = 1'b1;
       end
@@ -57,6 +63,7 @@ package lse_cp_pkg;
       end
       default: cls.expects_comp = 1'b1;
     endcase
+    cls.expects_receipt = opcode == REQ_READ_NO_SNP && order != ORDER_NONE && to_io_home;
     return cls;
   endfunction
 

@@ -7,6 +7,7 @@ module lse_cp_req_path
     parameter  int unsigned            Slices        = 2,
     parameter  logic        [7:0][6:0] SliceIds      = '0,
     parameter  node_id_t               MiscId        = '0,
+    parameter  node_id_t               IoHomeId      = '0,
     parameter  int unsigned            ReqEntries    = 64,
     localparam int unsigned            ReqIndexWidth = $clog2(ReqEntries)
 ) (
@@ -69,7 +70,9 @@ module lse_cp_req_path
 
   // COMMITTED FLIT
   assign req_is_pcrd_return = up_req_head.opcode == REQ_PCRD_RETURN;
-  assign req_class = classify_request(up_req_head.opcode);
+  assign req_class = classify_request(
+      up_req_head.opcode, up_req_head.order, sam_target == IoHomeId
+  );
   assign req_target = req_is_pcrd_return ? up_req_head.tgt_id : sam_target;
   assign req_txn = req_is_pcrd_return ? up_req_head.txn_id : txn_id_t'(req_alloc_index);
   assign req_hdr_bad = up_req_head.hdr_par != req_hdr_parity(up_req_head);

@@ -80,7 +80,7 @@ module lse_cp_req_table
     txn_id_t    cl_txn;
     req_class_t cls;
     qos_t       qos;
-    logic       exp_ack;      // the request asked for a CompAck
+    logic       exp_ack;       // the request asked for a CompAck
     node_id_t   home;
     dbid_t      home_dbid;
     logic [1:0] data_beats;
@@ -89,6 +89,7 @@ module lse_cp_req_table
     logic       ack_owed;
     logic       ack_done;
     logic [1:0] write_beats;
+    logic       receipt_seen;
     logic       retried;
     logic       armed;
     cp_time_t   deadline;
@@ -133,12 +134,14 @@ module lse_cp_req_table
     logic comp_ok;
     logic write_ok;
     logic ack_ok;
-    data_ok  = !e.cls.expects_data || (e.data_beats == 2'b11);
+    logic receipt_ok;
+    data_ok = !e.cls.expects_data || (e.data_beats == 2'b11);
     // CleanUnique may be completed by CompData instead of Comp
-    comp_ok  = !e.cls.expects_comp || e.comp_seen || (e.data_beats == 2'b11);
+    comp_ok = !e.cls.expects_comp || e.comp_seen || (e.data_beats == 2'b11);
     write_ok = !e.cls.expects_dbid || (e.dbid_seen && e.write_beats == 2'b11);
-    ack_ok   = !e.ack_owed || e.ack_done;
-    return e.busy && (e.retried || (data_ok && comp_ok && write_ok && ack_ok));
+    ack_ok = !e.ack_owed || e.ack_done;
+    receipt_ok = !e.cls.expects_receipt || e.receipt_seen;
+    return e.busy && (e.retried || (data_ok && comp_ok && write_ok && ack_ok && receipt_ok));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -168,6 +171,7 @@ module lse_cp_req_table
             entry_d[i].dbid_seen = 1'b1;
           end
           RSP_RETRY_ACK: entry_d[i].retried = 1'b1;
+          RSP_READ_RECEIPT: entry_d[i].receipt_seen = 1'b1;
           default: ;
         endcase
         if (rsp_update_opcode inside {RSP_COMP, RSP_DBID_RESP, RSP_COMP_DBID_RESP}) begin

@@ -7,6 +7,7 @@ module lse_cp_upstream
     parameter int unsigned            Slices     = 2,
     parameter logic        [7:0][6:0] SliceIds   = '0,
     parameter node_id_t               MiscId     = '0,
+    parameter node_id_t               IoHomeId   = '0,
     parameter int unsigned            ReqEntries = 64,
     parameter int unsigned            SnpEntries = 32
 ) (
@@ -58,7 +59,8 @@ module lse_cp_upstream
     output logic                                snp_empty,
     output logic                                snp_expired,
     input  logic                                grant_add,
-    output logic                                grant_slot_ready,
+    output logic                                grant_tracked,
+    output logic                                grants_held,
     output logic       [   GrantCountWidth-1:0] grants_unused,
     output logic                                grant_expired,
     input  cfg_req_t                            cfg_sam,
@@ -259,25 +261,31 @@ module lse_cp_upstream
   pcrd_type_t proxy_grant_class;
   logic proxy_grant_sent;
 
-  lse_cp_grant_table u_grant_table (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .now        (now),
-      .timeout    (timeout),
-      .isolated   (isolated),
-      .grant_valid(grant_add),
-      .grant_home (xp_rsp_head.src_id),
-      .grant_class(xp_rsp_head.pcrd_type),
-      .grant_ready(grant_slot_ready),
-      .use_valid  (grant_use),
-      .use_home   (grant_use_home),
-      .use_class  (up_req_head.pcrd_type),
-      .proxy_valid(proxy_grant_valid),
-      .proxy_home (proxy_grant_home),
-      .proxy_class(proxy_grant_class),
-      .proxy_sent (proxy_grant_sent),
-      .total      (grants_unused),
-      .expired    (grant_expired)
+  lse_cp_grant_table #(
+      .Slices  (Slices),
+      .SliceIds(SliceIds),
+      .MiscId  (MiscId),
+      .IoHomeId(IoHomeId)
+  ) u_grant_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .timeout      (timeout),
+      .isolated     (isolated),
+      .grant_valid  (grant_add),
+      .grant_home   (xp_rsp_head.src_id),
+      .grant_class  (xp_rsp_head.pcrd_type),
+      .grant_tracked(grant_tracked),
+      .use_valid    (grant_use),
+      .use_home     (grant_use_home),
+      .use_class    (up_req_head.pcrd_type),
+      .proxy_valid  (proxy_grant_valid),
+      .proxy_home   (proxy_grant_home),
+      .proxy_class  (proxy_grant_class),
+      .proxy_sent   (proxy_grant_sent),
+      .held         (grants_held),
+      .total        (grants_unused),
+      .expired      (grant_expired)
   );
 
   // REQ: CLUSTER TO FABRIC
@@ -287,6 +295,7 @@ module lse_cp_upstream
       .Slices    (Slices),
       .SliceIds  (SliceIds),
       .MiscId    (MiscId),
+      .IoHomeId  (IoHomeId),
       .ReqEntries(ReqEntries)
   ) u_req_path (
       .clk               (clk),

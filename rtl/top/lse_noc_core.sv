@@ -258,7 +258,8 @@ module lse_noc_core #(
             .ClusterIndex(Index),
             .Slices(Slices),
             .SliceIds(SliceIds),
-            .MiscId(MiscId)
+            .MiscId(MiscId),
+            .IoHomeId(io_home_node_id(Build))
         ) u_cluster_port (
             .clk(clk),
             .rst_n(rst_n_sync),
