@@ -38,7 +38,7 @@ so an answer finds its entry with a plain multiplexer.
    * - ``lse_cp_snp_table``
      - 32 snoop entries
    * - ``lse_cp_grant_table``
-     - unused PCrdGrants per home and class, 16 slots
+     - unused PCrdGrants, one counter per home and class of the build
    * - ``lse_cp_regs``
      - registers from 0x300 and the address map window
    * - ``lse_cp_ram_fifo``
@@ -104,10 +104,25 @@ Request table
 ~~~~~~~~~~~~~
 
 An entry holds the cluster's ``txn_id``, the request class (CompData expected,
-Comp expected, write data owed, copy-back), the QoS, the home node and its
+Comp expected, write data owed, copy-back, ReadReceipt expected), the QoS, the home node and its
 ``dbid``, the data beats received, Comp and DBID seen, CompAck owed and done,
-write beats sent, a retry flag and a deadline. It is freed when its class is
-satisfied and nothing is owed, or on RetryAck. The free entry and the proxy
+write beats sent, the ReadReceipt seen, a retry flag and a deadline. It is
+freed when its class is satisfied and nothing is owed, or on RetryAck.
+
+The class comes from the opcode, as the homes answer it:
+
+- reads: two CompData beats,
+- CopyBacks: CompDBIDResp and CopyBackWrData,
+- write-uniques with their stash forms, WriteNoSnp and AtomicStore: Comp and
+  DBID (one CompDBIDResp, or DBIDResp and Comp from the I/O home) and write
+  data,
+- AtomicLoad, AtomicSwap and AtomicCompare: DBIDResp, write data and CompData,
+- every other opcode, DVMOp included: one Comp, which may also come as CompData
+  for CleanUnique.
+
+An ordered ReadNoSnp that the address map sends to the I/O home also expects a
+ReadReceipt, because the I/O home sends one and it may come after the CompData.
+The address map's target is compared with the I/O home node ID at allocation. The free entry and the proxy
 candidates are picked by priority encoders one cycle ahead, with the entry used
 in the current cycle masked out, so allocation and proxy answers run at one per
 cycle.
@@ -134,14 +149,25 @@ Grant table
 ~~~~~~~~~~~
 
 A PCrdGrant is not tied to a request, so the port counts unused grants per home
-and class in 16 slots, each with a 7-bit count and one deadline. A grant adds to
-a matching slot or takes a free one. A resend with ``allow_retry`` clear or a
-PCrdReturn from the cluster takes one away and restarts the deadline of what is
-left. A grant that finds no slot is parked in one register and returned with
-PCrdReturn, and the RSP FIFO from the crosspoint stalls behind a second one
+and class. There is one pair for each home and class that can grant, built from
+the port's parameters: four per slice, two for the misc node and one for the
+I/O home, so 11 in the small build and 35 in the large one. Each pair has a
+7-bit count and one deadline. The pair is found by comparing the node ID and
+class with constants, so a grant or a use never searches the table.
+
+A grant adds to its pair. A resend with ``allow_retry`` clear or a PCrdReturn
+from the cluster takes one away and restarts the deadline of what is left. A
+grant of no pair is never delivered. It is parked in one register and returned
+with PCrdReturn, and the RSP FIFO from the crosspoint stalls behind a second one
 until the first has left. The stall depends only on REQ credits, which the homes
 never hold back. A separate 8-bit count of RetryAcks not yet followed by a grant
 gates the isolation clear.
+
+The isolation proxy picks a pair a cycle ahead and registers it one-hot, with
+its home and class, so the REQ output reads no count. The unused count for the
+occupancy register is summed from the pair counts into a register, a cycle
+late, and the test for no grant held is an OR of the counts, so neither adds
+logic to the request path.
 
 Timeouts
 ~~~~~~~~
@@ -229,7 +255,14 @@ buffers are flops again. With that wrapper, ``make synth-lse_cluster_port_small`
 gave 83,699 cells, 19,352 flops, 12,775 um\ :sup:`2` and a worst setup slack of
 +313.4 ps (+34 ps by the layout estimate). Without the half-delivered CompData
 test of the CompAck rule (see Request table), the same run gave 83,140 cells
-and +368.4 ps (+97 ps). The worst path still ends in the grant table slots.
+and +368.4 ps (+97 ps).
+
+With the grant table of one counter per pair, the same run gave 82,489 cells,
+19,215 flops, 12,602 um\ :sup:`2` and +343.4 ps (+86 ps by the layout
+estimate). The worst path runs from the ``cl_cp_rst_n`` input into the request
+table, and no path into the grant table is among the worst. The RTL just before
+gave 83,805 cells, 19,352 flops and +266.2 ps (+12 ps), with its worst path from
+the RSP buffer's read pointer into the request table.
 
 Top-level read throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -248,9 +281,11 @@ Verification
 The unit testbench (``dv/cp``) drives the port with a model cluster and a model
 crosspoint with homes, both written in the testbench. Expected values come from
 the testbench's own bookkeeping of what each side sent, and a reference address
-map kept from what the test programmed. ``make test-cp`` runs it with seeds 1
-and 2 in the simulator and in Verilator, with the bound checkers of the port and
-of the common library active.
+map kept from what the test programmed. ``make test-cp`` runs it in the
+simulator with seeds 1 and 2 on the small build's parameters, and with seed 1
+on the large build's, where it runs startup, traffic, retry, dvm, read_receipt
+and grant_pairs. ``make test-cp-all`` adds Verilator on the small build. The
+bound checkers of the port and of the common library are active.
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +324,7 @@ of the common library active.
        with the isolated flag, poisoned missing beat
    * - retry
      - RetryAck frees the entry, grant counted and used by the resend, grant
-       returned by the cluster, 17th home and class pair returned at once
+       returned by the cluster
    * - forward
      - direct cache transfer from this cluster, with SnpRespFwded and with
        SnpRespDataFwded, and writes answered with WriteDataCancel
@@ -311,16 +346,26 @@ of the common library active.
        is not isolated while the rest is owed, delivers the poisoned rest and
        times the CompAck from the last beat. As owner, it answers SnpRespFwded
        or SnpResp_I with the isolated flag and sends the missing beat poisoned
+   * - dvm
+     - 70 DVMOps one after another, each freeing its entry on its Comp, four
+       with ExpCompAck freed after the CompAck, then a ReadOnce
+   * - read_receipt
+     - ordered ReadNoSnp to the I/O home with the ReadReceipt after and before
+       the CompData, and no receipt awaited from an unordered read or a slice
+   * - grant_pairs
+     - grants of every home and class pair held at once and all delivered,
+       grants of other pairs returned and not delivered, each grant used by a
+       resend or a PCrdReturn, and every held grant returned by the isolation
+       proxy to its home and class
 
-Results of the last run of ``make test-cp-all``: 336 passed and 0 failed in
-each of the four runs. One further run in the simulator, from a random initial
-state of the port's flops (seed 3), passed all 336 checks, but the make target
-does not run it. The coverage data of the two Verilator runs, read by the
-coverage report with its exclusions, gives 739 of 754 lines and 279 of 302
-branches of ``rtl/cp``. What is left is mostly ``default`` arms, the
-slice-count function that runs only at elaboration, three registers the tests
-never touch (hash base low, default target, link state) and a DBIDResp
-without Comp. The design lints clean under Verilator ``-Wall`` and
+Results of the last run of ``make test-cp-all``: 524 passed and 0 failed in
+each of the four runs on the small build, and 164 passed and 0 failed on the
+large build. The coverage data of the two Verilator runs, read by the coverage
+report with its exclusions, gives 757 of 788 lines and 281 of 305 branches of
+``rtl/cp``. What is left is mostly ``default`` arms, the slice-count function
+and the grant table's pair tables, which run only at elaboration, three
+registers the tests never touch (hash base low, default target, link state)
+and a DBIDResp without Comp. The design lints clean under Verilator ``-Wall`` and
 slang, with each waiver commented in place, and synthesis lint found no latch,
 loop or undriven net.
 

@@ -93,7 +93,9 @@ states what it sees.
        for a CompAck; the bit of a forwarded CompData is ignored
 
 Write data is always two beats, and so is every snoop response with data. The
-misc node completes a DVMOp with one Comp, and no data is sent for it.
+misc node completes a DVMOp with one Comp, and no data is sent for it. The
+I/O home answers a ReadNoSnp with ``order`` not zero with a ReadReceipt as
+well as the CompData, in either order, and the port delivers both.
 
 The port waits for a CompAck exactly when it delivered ``comp_ack_req`` set.
 A forwarded CompData is built by the snooped cluster, which cannot know
@@ -196,20 +198,18 @@ Limits
      - 32
      - no SNP credit is granted to the crosspoint, so the 33rd snoop waits in
        the fabric
-   * - homes and classes with unused grants
-     - 16
-     - a PCrdGrant from a 17th home and class pair is returned at once with
-       PCrdReturn and never reaches the cluster
 
 A request is in flight from the cycle its flit leaves the port until it has all
-its completions and the CompAck and write data it owes have left the port. A
-RetryAck ends the request. Its resend with ``allow_retry`` clear is a new
-request.
+its completions, its ReadReceipt where the I/O home sends one, and the CompAck
+and write data it owes have left the port. A RetryAck ends the request. Its
+resend with ``allow_retry`` clear is a new request.
 
-Note that the third limit can starve a retried request of a cluster that holds
-unused grants from more than 16 home and class pairs at once. The clusters of
-both builds talk to at most 10 homes, but with four QoS classes a cluster could
-reach it.
+The port counts the unused grants of every home and class pair from which a
+cluster can hold grants: each slice of the build in all four classes, the misc
+node in ``pcrd_type`` 0 and 1, and the I/O home in ``pcrd_type`` 0. Such a
+grant always reaches the cluster and is never handed back while the cluster is
+not isolated. A PCrdGrant from any other node or of any other class is returned
+at once with PCrdReturn and never reaches the cluster.
 
 Requests meeting on one resource
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -414,7 +414,7 @@ and ignore writes.
      - occupancy
      - RO
      - [6:0] requests in flight, [13:8] snoops outstanding, [22:16] unused
-       grants, [31:24] grants awaited after RetryAck
+       grants (127 when more), [31:24] grants awaited after RetryAck
      - 0
    * - 0x30C
      - link state
