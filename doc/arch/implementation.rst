@@ -580,9 +580,10 @@ otherwise.
   Pipeline), so that the output arbiter no longer follows a buffer read.
 - The round-robin arbiter builds its new mask from the prefix that chose
   the grant, not from a second prefix of the grant.
-- The cluster port's grant table matches its one slot per home and class
-  without an encoder, and the request table picks its candidates from
-  registers and applies the entry used in the cycle last.
+- The cluster port's grant table decodes each home and class to a counter
+  of its own with constant compares, with no slot search, and the request
+  table picks its candidates from registers and applies the entry used in
+  the cycle last.
 - The I/O home reads the entry of every region's candidate before the
   grant and picks one with the one-hot grant. Its AR and AW outputs have a
   skid register each, and a request is issued only while the skid register
