@@ -75,8 +75,9 @@ data sent after their DBIDResp is taken and dropped.
    * - ReadShared, ReadClean, ReadOnce, ReadUnique, ReadNotSharedDirty, and a
        ReadNoSnp outside every region
      - two CompData beats of zero data with NDERR
-   * - WriteUniquePtl, WriteUniqueFull, WriteUniqueFullStash, WriteBackPtl,
-       WriteBackFull, WriteCleanFull, WriteEvictFull, AtomicStore, and a
+   * - WriteUniquePtl, WriteUniqueFull, WriteUniquePtlStash,
+       WriteUniqueFullStash, WriteBackPtl, WriteBackFull, WriteCleanFull,
+       WriteEvictFull, AtomicStore, and a
        WriteNoSnp outside every region
      - DBIDResp, then Comp with NDERR once both data beats have arrived
    * - AtomicLoad, AtomicSwap, AtomicCompare
