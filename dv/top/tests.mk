@@ -55,6 +55,11 @@ TOP_TESTS_PASSING += atom_unmapped atom_lost atom_cancel iso_rebuild cov_snoops 
 TOP_TESTS_PASSING += cov_per_write_errors
 TOP_TESTS_PASSING += cov_nsd_owner cov_clean_copyback sf_set_pressure
 TOP_TESTS_PASSING += grant_order plru_victim class_min cluster_reset cluster_reset_fault
+TOP_TESTS_PASSING += dvm_entries grant_pairs
+
+# The large build's tests in CI: random traffic, and the grants of more home
+# and class pairs than the small build has.
+TOP_CI_LARGE := random grant_pairs
 
 # Tests that apply to the large build and pass there in the simulator. The
 # test plan gives the reason for each passing test left out.
@@ -128,7 +133,7 @@ top-random-start:
 top-large-sim:
 	@mkdir -p $(DV_SUMMARY)
 	@rm -f $(DV_SUMMARY)/large-sim.log
-	@$(DV_RUN) large sim $(DV_SEED) random | tee $(DV_SUMMARY)/large-sim.log || true
+	@$(DV_RUN) large sim $(DV_SEED) $(TOP_CI_LARGE) | tee $(DV_SUMMARY)/large-sim.log || true
 
 # Everything, failing tests included: both simulators, a two-state random
 # start, and the random traffic on the large build.
