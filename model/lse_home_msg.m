@@ -8,7 +8,7 @@ const
   SCENARIO_ISOLATE: 2;  -- one line, isolation, domain exit
   SCENARIO_ATOMIC:  3;  -- one line, far atomics against every other request
   SCENARIO_EXCL:    4;  -- one line, exclusive pairs against stores and atomics
-  SCENARIO_STASH:   5;  -- one line, stash requests
+  SCENARIO_STASH:   5;  -- one line, stash requests, write-backs
   SCENARIO_REBUILD: 6;  -- one line, its filter vector word lost and rebuilt
   SCENARIO_STASH_ISOLATE: 7;  -- one line, fewer stash requests, isolation
   SCENARIO_EXIT:    8;  -- one line, orderly domain exit and re-entry, silent drops
@@ -33,9 +33,9 @@ const
   -- requests each scenario leaves out to stay within the time limit
   READ_UNIQUE_ON:  SCENARIO != SCENARIO_EXCL & !VECTOR_ERRORS;
   CLEAN_UNIQUE_ON: SCENARIO = SCENARIO_COLLIDE | SCENARIO = SCENARIO_EXIT | SCENARIO = SCENARIO_REBUILD;
-  WRITE_EVICT_ON:  SCENARIO = SCENARIO_COLLIDE | SCENARIO = SCENARIO_EXIT;
-  WRITE_BACK_ON:   !EXCLUSIVES & !STASHING & SCENARIO != SCENARIO_REBUILD_ATOMIC &
-                   SCENARIO != SCENARIO_REBUILD_ISOLATE;
+  WRITE_EVICT_ON:  SCENARIO = SCENARIO_COLLIDE | SCENARIO = SCENARIO_EXIT | SCENARIO = SCENARIO_STASH;
+  WRITE_BACK_ON:   !EXCLUSIVES & SCENARIO != SCENARIO_STASH_ISOLATE & SCENARIO != SCENARIO_REBUILD_STASH &
+                   SCENARIO != SCENARIO_REBUILD_ATOMIC & SCENARIO != SCENARIO_REBUILD_ISOLATE;
   WU_FULL_ON:      SCENARIO = SCENARIO_STASH;
   COMPARE_ON:      SCENARIO = SCENARIO_ATOMIC;
   ATOMIC_LOAD_ON:  SCENARIO != SCENARIO_REBUILD_ATOMIC;
@@ -57,6 +57,7 @@ const
   FIX_REBUILD_WRITES_SNOOP:     true;  -- an atomic or write-unique on a rebuild-pending way snoops every holder it may have
   FIX_REBUILD_ISOLATED_POISON:  true;  -- a rebuild with no dirty answer poisons while an isolated cluster is unpurged
   FIX_PURGE_WAITS_FOR_REBUILD:  true;  -- a request's own rebuild broadcast also holds off the end of a purge
+  FIX_STASH_WRITEBACK_ANSWER:   true;  -- a StashOnce keeps the dirty data and clears the holder of an I answer
 
 type
   Requester: scalarset(REQUESTERS);
@@ -1333,7 +1334,7 @@ ruleset r: Requester; l: Line do
     snp_rsp_net[r][l].poison := false;
     wb_pending := c.pend != NONE & (c.op = WRITE_BACK_FULL | c.op = WRITE_EVICT_FULL);
 
-    if c.state = I | s.op = SNP_STASH_UNIQUE then
+    if c.state = I | (s.op = SNP_STASH_UNIQUE & !wb_pending) then
       -- a stash hint leaves the state as it is
       snp_rsp_net[r][l].op := SNP_RESP;
       snp_rsp_net[r][l].state := c.state;
@@ -1582,6 +1583,13 @@ ruleset r: Requester; l: Line do
           undefine entry[e].victim;
           undefine entry[e].victim_owner;
         endif;
+      elsif !done & entry[e].state = E_ACTIVE & entry[e].line = l & entry[e].snoop_wait[r] &
+            entry[e].op = STASH_ONCE_UNIQUE & !FIX_STASH_WRITEBACK_ANSWER then
+        -- the answer leaves the filter alone, and dirty data only drops the cache copy
+        done := true;
+        entry[e].snoop_wait[r] := false;
+        if m.op = SNP_RESP_DATA then ClearCopy(cache[l]); endif;
+        if !Waiting(e) then FinishSnoops(e); endif;
       elsif !done & entry[e].state = E_ACTIVE & entry[e].line = l & entry[e].snoop_wait[r] then
         done := true;
         entry[e].snoop_wait[r] := false;
