@@ -308,6 +308,7 @@ module lse_hn_decide
       .op               (op),
       .snoop            (snoop),
       .wb_state         (wb_state),
+      .isolate          (isolate),
       .hit              (hit),
       .cur              (cur),
       .lost_copy        (lost_copy),

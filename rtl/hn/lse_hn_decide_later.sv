@@ -10,6 +10,7 @@ module lse_hn_decide_later
     input op_class_t  op,
     input snoop_sum_t snoop,
     input resp_e      wb_state,
+    input cvec_t      isolate,
 
     // lookup
     input logic hit,
@@ -47,6 +48,7 @@ module lse_hn_decide_later
   logic    atom_base;
   resp_e   grant;
   cvec_t   left;
+  cvec_t   gone;  // holders that left at a stash snoop
 
   always_comb begin
     act            = base.act;
@@ -67,6 +69,7 @@ module lse_hn_decide_later
     atom_base      = base.atom_base;
     grant          = RESP_SC;
     left           = '0;
+    gone           = snoop.invalidated & ~isolate;
 
     unique case (kind)
       // AFTER THE SNOOPS
@@ -139,13 +142,21 @@ module lse_hn_decide_later
             end
           end
         end else if (op.stash_once) begin
-          // the target keeps its state and the filter is left alone
-          sf_wb        = 1'b0;
-          sf_wb_vec_en = 1'b0;
-          sf_touch     = 1'b0;
-          act.rsp      = 1'b1;
-          act.rsp_op   = RSP_COMP;
-          act.rsp_resp = RESP_I;
+          // A target with a write-back outstanding answers I, dirty or not. It
+          // leaves the filter, and its dirty data goes to memory, because its
+          // CopyBack will carry I. An isolated target stays for the purge.
+          sf_touch = 1'b0;
+          nv.pres  = cur.pres & ~gone;
+          if ((gone & owner_bit) != '0) begin
+            nv.own_u = 1'b0;
+            nv.own_d = 1'b0;
+          end
+          tag_invalidate = nv.pres == '0;
+          sf_wb_tag_en   = hit && nv.pres == '0;
+          act.memwr      = snoop.data && snoop.data_dirty;
+          act.rsp        = 1'b1;
+          act.rsp_op     = RSP_COMP;
+          act.rsp_resp   = RESP_I;
         end else if (op.atomic) begin
           nv             = '0;
           tag_invalidate = 1'b1;
@@ -211,8 +222,8 @@ module lse_hn_decide_later
           if ((r_present || lost_copy) && req.opcode == REQ_WRITE_CLEAN_FULL) begin
             act.memwr = wb_state[2];
             sc_drop   = wb_state[2];
-          end else if ((r_present || lost_copy) &&
-                       (wb_state[2] || req.opcode == REQ_WRITE_EVICT_FULL)) begin
+          end else if ((r_present || lost_copy) && (wb_state[2] ||
+                       (req.opcode == REQ_WRITE_EVICT_FULL && wb_state != RESP_I))) begin
             if (sc_any || sc_can_install) begin
               sc_put       = 1'b1;
               sc_put_dirty = wb_state[2] || (sc_any && sc_hit_dirty);
@@ -294,7 +305,6 @@ module lse_hn_decide_later
   logic unused;
   assign unused = ^{req.excl, req.lpid, req.atomic_op, req.size, req.offset, req.endian,
                     req.stash, req.stash_cluster, req.atomic_bad, req.line, req.src_id, req.txn_id, req.qos, req.is_cluster, op.read_bad,
-                    op.clean_unique, op.write_bad, op.atomic_data, op.fwd_op, cur.own_u, cur.own_d,
-                    wb_state[1:0]};
+                    op.clean_unique, op.write_bad, op.atomic_data, op.fwd_op, cur.own_u, cur.own_d};
 
 endmodule
