@@ -40,6 +40,7 @@ HNV_PASS += broadcast_isolated_read_clean broadcast_isolated_read_not_shared_dir
   broadcast_isolated_atomic_compare broadcast_isolated_atomic_store \
   broadcast_isolated_write_partial broadcast_isolated_write_full
 HNV_PASS += lost_way_isolated_owner lost_way_owner_isolated_first
+HNV_PASS += stash_writeback copyback_lost_way
 HNV_ALL := $(HNV_PASS) $(HNV_MORE)
 
 # rebuilds against a victim reservation and the purge end, on a slice of one
