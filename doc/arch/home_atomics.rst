@@ -245,8 +245,9 @@ Stash
   SnpUniqueStash to the target in place of the plain snoop.
 - StashOnceUnique and StashOnceShared with a valid target send only the stash
   snoop (SnpStashUnique or SnpStashShared), and the completion pass sends
-  Comp I without changing the filter. Without a valid target they get Comp I
-  at once.
+  Comp I. A target that answered I leaves the filter and its dirty data goes
+  to memory, as at the completion pass of ReadOnce (home slice notes).
+  Without a valid target they get Comp I at once.
 - A target that is isolated when the first pass is decided loses its stash.
 
 Way partitions

@@ -434,8 +434,8 @@ added, and then:
 
 - the owner forwarded the data: nothing more,
 - snoop data is in the slot: CompData from the slot (UD_PD for ReadUnique
-  when the data is dirty). Dirty data under ReadShared, ReadOnce or
-  CleanUnique is written to memory and the cache copy of the line dropped.
+  when the data is dirty). Dirty data under ReadShared, ReadOnce, CleanUnique
+  or a StashOnce is written to memory and the cache copy of the line dropped.
   This includes dirty data passed with a forward (SnpRespDataFwded with
   SC_PD), where the owner has already sent the CompData.
 - otherwise: home data,
@@ -444,6 +444,10 @@ added, and then:
   partial write base.
 - CleanShared: the owner keeps its copy, marked clean. CleanInvalid and
   MakeInvalid: the filter entry is cleared.
+- StashOnceUnique and StashOnceShared: Comp I. A target that holds the line
+  answers I only when it has a write-back outstanding. It is removed like any
+  holder that answered I, except an isolated target, which stays for the
+  purge. The requester is not added.
 
 Partial writes need the current line in the slot before the write data
 arrives. The base is, in order: snoop data already in the slot, the system
@@ -462,7 +466,8 @@ later request to the line sees memory updated.
 
 The write data pass runs when both beats are in. A CopyBack counts only while
 the filter still shows the writer, which resolves the race with a snoop that
-took the line first. Dirty WriteBackFull data and WriteEvictFull data are
+took the line first, and only when it carries a state other than I. Dirty
+WriteBackFull and WriteBackPtl data and WriteEvictFull data in UC are
 installed in the cache (the hit way, else an invalid or clean victim way) and
 written to memory when no way can take them. WriteCleanFull, WriteNoSnpFull
 and WriteUniqueFull data go to memory and the cache copy is dropped.
@@ -606,9 +611,9 @@ At the completion pass:
 - otherwise the entry decides again. The flag makes the second decision a
   plain miss, because no cluster holds the line any more.
 
-A CopyBack that misses every good way of a set with a LOST way is accepted,
-because its writer may hold the lost line. Clean holders of a lost line are
-not found this way, so the LOST way stays until software writes
+A CopyBack that misses every good way of a set with a LOST way is accepted
+unless it carries I, because its writer may hold the lost line. Clean holders
+of a lost line are not found this way, so the LOST way stays until software writes
 ``LOST_RELEASE``. That starts a walk that frees every LOST way, skipping and
 revisiting busy sets like the purge.
 

@@ -280,9 +280,11 @@ send its own request for the line. The home never waits for that request.
      - none
      - Comp ``resp`` I once the target has answered
 
-The target answers SnpMakeInvalidStash and SnpUniqueStash by going to I and
-SnpStashUnique and SnpStashShared with its state unchanged. The write stash
-snoops are sent even when the target does not hold the line.
+The target answers SnpMakeInvalidStash and SnpUniqueStash by going to I. It
+answers SnpStashUnique and SnpStashShared with its state unchanged, except
+while it has a WriteBackFull or WriteEvictFull outstanding, when it answers as
+the home protocol rules for requesters give (Unique grants and forwarding).
+The write stash snoops are sent even when the target does not hold the line.
 
 The stash is dropped, and no stash snoop is sent, when ``stash_nid_valid`` is
 clear, when ``stash_nid`` is not a cluster port of the build, when it is the

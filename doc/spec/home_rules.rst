@@ -75,8 +75,10 @@ A CleanUnique requester that is snooped to I while the request is outstanding
 must accept CompData_UC. Comp in that state is a protocol error.
 
 A CopyBack carries the requester's state when the data leaves. A requester that
-lost the line to a snoop sends state I, and the home discards the data. The
-home also discards a CopyBack from a requester that its filter no longer shows
+lost the line to a snoop sends state I, and the home discards the data. This
+holds for WriteBackFull, WriteBackPtl, WriteCleanFull and WriteEvictFull alike,
+also when the line misses every filter way of a set with a LOST way. The home
+also discards a CopyBack from a requester that its filter no longer shows
 holding the line.
 
 Unique grants and forwarding
@@ -99,10 +101,13 @@ owner, or passes the dirty line with SnpRespDataFwded and keeps UC or SC.
 
 A holder that has a WriteBackFull or WriteEvictFull outstanding answers any
 snoop by going to I, returns dirty data to the home (SnpRespData_I_PD) and
-never forwards. The home then sends the CompData itself. A holder with a
-WriteCleanFull outstanding answers from its state like any other holder, and
-its CopyBack then carries the state the snoop left (SC after a
-SnpCleanShared from SD, for instance).
+never forwards. The home then sends the CompData itself. This includes the
+stash snoops SnpStashUnique and SnpStashShared. The home keeps the dirty data
+of such an answer (a StashOnce writes it to memory) and no longer counts the
+holder as present, so the CopyBack that follows carries I and is discarded.
+A holder with a WriteCleanFull outstanding answers from its state like any
+other holder, and its CopyBack then carries the state the snoop left (SC
+after a SnpCleanShared from SD, for instance).
 
 Requests that meet on one line
 ------------------------------

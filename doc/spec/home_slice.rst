@@ -276,10 +276,10 @@ that of any other cluster and its copy is gone when the slice answers, so a
 CleanUnique that took the broadcast always gets CompData UC. When a cluster returns dirty data to
 that snoop, the line was a lost one: the first LOST way becomes its entry
 again, and the dirty data is used as snoop data of the request. A CopyBack
-(WriteBackFull, WriteCleanFull, WriteEvictFull) that misses every other way of
-such a set is accepted, because its writer may hold the lost line. A LOST
-way stays until software writes ``LOST_RELEASE``, which frees every LOST way of
-the slice. Software must first make sure that no cluster holds a line that a
+(WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull) that misses every
+other way of such a set is accepted unless it carries I, because its writer
+may hold the lost line. A LOST way stays until software writes
+``LOST_RELEASE``, which frees every LOST way of the slice. Software must first make sure that no cluster holds a line that a
 LOST way may have tracked, for instance by cache maintenance in every cluster.
 
 A LOST way keeps its vector word. When that word names an owner in UC, UD or
