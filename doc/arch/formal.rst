@@ -516,11 +516,14 @@ The collide and isolate scenarios check the first as well, and pass.
    * - stash
      - Three clusters on one line. StashOnceUnique, WriteUniqueFullStash and
        WriteUniquePtlStash with any target, the requester included.
-       ReadShared and ReadUnique (the target's pull), stores and Evict.
+       ReadShared and ReadUnique (the target's pull), stores, Evict,
+       WriteBackFull and WriteEvictFull.
      - Every request completes. The stash snoop replaces the target's plain
        snoop, goes to a target that holds nothing, and is dropped when the
        target is the requester. SnpMakeInvalidStash drops dirty data, which
        the full write replaces, and SnpUniqueStash returns it for the merge.
+       A target with a write-back outstanding answers SnpStashUnique with I
+       and its dirty data, which the home keeps.
    * - stash_isolate
      - As stash without WriteUniqueFullStash, and any one cluster may be
        isolated at any point.
@@ -561,9 +564,9 @@ every hardware thread and 300 s):
      - 33 s
      - no error
    * - ``home_msg_stash``
-     - 377,158
-     - 1,177,320
-     - 73 s
+     - 895,529
+     - 2,836,198
+     - 109 s
      - no error
    * - ``home_msg_stash_isolate``
      - 960,006
@@ -586,7 +589,8 @@ Isolate took 419 s on two threads, which is over the default limit of
 300 s, so it was split (see Home protocol models). After that change the
 rebuild run above was repeated with the default limit, where a flag for dirty
 answers to a request's own rebuild broadcast added states, and the atomic
-run again gave 473,563 states in 103 s. The times under Home protocol models
+run again gave 473,563 states in 103 s. The stash run above is the one with
+WriteBackFull and WriteEvictFull in the scenario, with the default limit. The times under Home protocol models
 were taken with every hardware thread, which is the default.
 
 We had to decide the following where the specification was silent:
@@ -599,8 +603,9 @@ We had to decide the following where the specification was silent:
 - A cluster that still holds the line in UC or UD since its exclusive read
   stores without a request. One that lost the line in between, or holds it
   in I, fails the store itself.
-- The stash target answers SnpStashUnique with its state unchanged. Its
-  pull is an ordinary ReadShared or ReadUnique, sent whenever it likes.
+- The stash target answers SnpStashUnique with its state unchanged, unless
+  it has a write-back outstanding. Its pull is an ordinary ReadShared or
+  ReadUnique, sent whenever it likes.
 - While a way is rebuild pending, every cluster counts as present for a
   CopyBack, and the answers and completions of entries that were already
   past their decision write nothing to the vector.
@@ -622,6 +627,14 @@ and set back to true the run above passes.
        with the stale home copy (stale data, 21,089 states, or CompData
        for a CleanUnique whose copy is held when A is in SC, 11,286 states).
        A CleanUnique on a pending way must snoop its requester too.
+   * - ``FIX_STASH_WRITEBACK_ANSWER``
+     - stash
+     - A reads X in UC, stores and sends WriteBackFull X. C's
+       StashOnceUnique X naming A is decided first, and A answers its
+       SnpStashUnique with SnpRespData_I_PD. A StashOnce completion that
+       leaves the filter alone and only drops the cache copy loses the data
+       (no dirty data lost fails, 22,269 states). The home must keep the
+       data and remove the holder, and A's CopyBack then carries I.
 
 The models also caught each of these faults, planted one at a time in a copy
 of the model:
@@ -708,6 +721,11 @@ Test cases from these scenarios, expected for the fixed design:
    * - stash to an isolated target
      - B is isolated. A sends StashOnceUnique X with target B.
      - No snoop, and A gets Comp I at once.
+   * - stash against a write-back
+     - B holds X in UD and sends WriteBackFull X just after A's
+       StashOnceUnique or StashOnceShared X naming B.
+     - B answers the stash snoop SnpRespData_I_PD and its CopyBack carries
+       I. A later read of X gets B's data.
    * - CleanUnique on a pending way
      - A holds X in SD, B in SC. X's vector word is lost and A's CleanUnique
        X reaches it before the maintenance entry.
