@@ -89,10 +89,14 @@ an error flag). DAT ingress writes one beat per cycle. The sender reads one beat
 cycle for CompData or write data, and an install pass reads both beats at
 once at L+3, taking the read ports from the sender for that cycle.
 
-DAT flits wait in a four-deep queue behind the ingress register, and the
-credit of a beat goes back when it leaves the queue. As in the REQ queue, the
-head is a register, so a beat reaches it in the cycle after ingress and the
-units that read it start from a flop. The head leaves at once unless:
+DAT flits enter a four-deep queue straight from the link, and the credit of
+a beat goes back when it leaves the queue. As in the REQ queue, the head is a
+register, so a beat reaches it in the cycle after it is on the link and the
+units that read it start from a flop. There is no register ahead of the
+queue, because it would make the credit loop five cycles and four credits
+would then carry only four beats in five, which slowed memory fills when a
+memory port sent one slice several beats in a row. The head leaves at once
+unless:
 
 - it is write data with some byte enables clear. The beat is merged over the
   slot: the slot beat is read (ahead of the sender, behind an install read),

@@ -80,16 +80,14 @@ module lse_hn_channels
 );
 
   // INGRESS REGISTERS
-  // The REQ queue's own storage is the REQ ingress register.
-  dat_chan_t dat_in_q;
-
+  // The storage of the REQ and DAT queues is their ingress register. A DAT
+  // register ahead of the queue would stretch the credit loop to five cycles,
+  // and four credits would then carry only four beats in five cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_in_q <= '0;
-      dat_in_q <= '0;
     end else begin
       rsp_in_q <= xp_hn_rsp;
-      dat_in_q <= xp_hn_dat;
     end
   end
 
@@ -157,8 +155,8 @@ module lse_hn_channels
   ) u_dat_queue (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(dat_in_q.valid),
-      .wr_data (dat_in_q.flit),
+      .wr_valid(xp_hn_dat.valid),
+      .wr_data (xp_hn_dat.flit),
       .rd_valid(dat_head.valid),
       .rd_data (dat_head.flit),
       .rd_ready(dat_pop)
