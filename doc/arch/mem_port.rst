@@ -15,7 +15,9 @@ Request intake
 
 REQ flits enter an 8-entry FIFO whose places are the REQ credits. The head moves
 into the decode register, and from there one request per cycle is placed in a
-read slot or a write request entry. The free entry is found a cycle ahead: a
+read slot or a write request entry. A flit that finds the FIFO empty and the
+decode register free is loaded into the register from the link, and its
+credit goes back at once. The free entry is found a cycle ahead: a
 priority encoder works on the registered busy vector with the entry taken in
 the current cycle masked out, so the allocation itself only reads a register.
 
@@ -79,12 +81,14 @@ The CompData egress has three stages:
      - beat queue popped while the output queue has room, RAM read, slot
        header fields registered
    * - 1
-     - RAM output and header written into the 3-entry output queue
+     - RAM output and header written into the 3-entry output queue, or, when
+       the queue is empty and a DAT credit is held, built into the DAT
+       register at once
    * - 2
      - output queue head popped when a DAT credit is held, flit built with
        its header and data parity into the DAT register, credit spent
    * - 3
-     - flit on the link
+     - flit on the link (cycle 2 when the beat passed the queue)
 
 The DAT credit is spent at the DAT register, so the credit loop is the four
 cycles an XP input covers (Crosspoint, Buffers and the credit round trip) and

@@ -84,6 +84,8 @@ module lse_mem_port
   logic req_fifo_valid;
   req_flit_t req_fifo_flit;
   logic req_fifo_pop;
+  logic req_bypass;
+  logic dec_free;
   logic [$clog2(ReqDepth+1)-1:0] req_fifo_count;
 
   lse_credit_grant #(
@@ -92,7 +94,7 @@ module lse_mem_port
       .clk(clk),
       .rst_n(rst_n),
       .grant_enable(noc_ready),
-      .slot_freed(req_fifo_pop),
+      .slot_freed(req_fifo_pop || req_bypass),
       .crd_pulse(mp_xp_req_crd)
   );
 
@@ -102,7 +104,7 @@ module lse_mem_port
   ) u_req_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_valid(xp_mp_req.valid),
+      .wr_valid(xp_mp_req.valid && !req_bypass),
       .wr_data(xp_mp_req.flit),
       .wr_ready(req_fifo_ready),
       .rd_valid(req_fifo_valid),
@@ -131,19 +133,26 @@ module lse_mem_port
   assign dec_rd_alloc = dec_valid_q && dec_is_read && rd_dec_ready;
   assign dec_wr_alloc = dec_valid_q && dec_is_write && wr_dec_ready;
   assign dec_done = dec_rd_alloc || dec_wr_alloc || (dec_valid_q && !dec_is_read && !dec_is_write);
-  assign req_fifo_pop = req_fifo_valid && (!dec_valid_q || dec_done);
+  assign dec_free = !dec_valid_q || dec_done;
+  assign req_fifo_pop = req_fifo_valid && dec_free;
   assign dec_hdr_bad = (dec_q.hdr_par != req_hdr_parity(dec_q));
+
+  // A request that finds the queue empty and the decode register free goes
+  // straight into the register. Its credit goes back at once, because it never
+  // took a queue place.
+  assign req_bypass = xp_mp_req.valid && !req_fifo_valid && dec_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_valid_q <= 1'b0;
-    end else if (!dec_valid_q || dec_done) begin
-      dec_valid_q <= req_fifo_valid;
+    end else if (dec_free) begin
+      dec_valid_q <= req_fifo_valid || xp_mp_req.valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (req_fifo_pop) dec_q <= req_fifo_flit;
+    else if (req_bypass) dec_q <= xp_mp_req.flit;
   end
 
   // DAT INGRESS

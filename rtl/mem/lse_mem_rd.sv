@@ -288,11 +288,15 @@ module lse_mem_rd
   end
 
   // OUTPUT QUEUE
-  // Its entries are the RAM output register.
+  // Its entries are the RAM output register. A beat that finds the queue empty
+  // goes from the RAM output straight into the DAT register.
   out_beat_t out_push;
   out_beat_t out_head;
+  out_beat_t out_queue_head;
   logic out_queue_ready;
+  logic out_queue_valid;
   logic out_valid;
+  logic out_bypass;
   logic dat_load;
   logic [OutCountWidth-1:0] out_count;
 
@@ -308,14 +312,18 @@ module lse_mem_rd
   ) u_out_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_valid(s1_valid_q),
+      .wr_valid(s1_valid_q && !out_bypass),
       .wr_data(out_push),
       .wr_ready(out_queue_ready),
-      .rd_valid(out_valid),
-      .rd_data(out_head),
+      .rd_valid(out_queue_valid),
+      .rd_data(out_queue_head),
       .rd_ready(dat_load),
       .count(out_count)
   );
+
+  assign out_valid  = out_queue_valid || s1_valid_q;
+  assign out_head   = out_queue_valid ? out_queue_head : out_push;
+  assign out_bypass = s1_valid_q && !out_queue_valid && dat_credit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
