@@ -203,11 +203,21 @@ module lse_hn_mem
   assign issue_port = sam_port_valid ? sam_port : '0;
   assign comp_wait  = 32'(comp_slot) < Slots && wr_wait_q[comp_slot];
 
+  // A read may take the place of a fill that lowers its port's count in the
+  // same cycle, so the registered fill costs no cycle of the read loop.
+  logic [MaxMemPorts-1:0] rd_fill_drop;
+  logic [MaxMemPorts-1:0] rd_room;
+  logic [MaxMemPorts-1:0] wr_room;
+
   always_comb begin
+    for (int p = 0; p < MaxMemPorts; p++) begin
+      rd_room[p] = (rd_count_q[p] < cfg_read_limit[p]) ||
+          (rd_fill_drop[p] && rd_count_q[p] == cfg_read_limit[p]);
+      wr_room[p] = wr_count_q[p] < cfg_write_limit[p];
+    end
     fits = 1'b0;
     if (issue_port < PortWidth'(MaxMemPorts)) begin
-      fits = job_last.write ? (wr_count_q[issue_port] < cfg_write_limit[issue_port]) :
-                              (rd_count_q[issue_port] < cfg_read_limit[issue_port]);
+      fits = job_last.write ? wr_room[issue_port] : rd_room[issue_port];
     end
   end
   assign issue = job_last.valid && sam_valid && fits && (!req_valid || req_ready);
@@ -234,8 +244,7 @@ module lse_hn_mem
 
   // STATE
   // The last fill beat comes late from the DAT queue, so it is registered
-  // before its port count is lowered. A read count is then one too high for a
-  // cycle, which only delays the next read.
+  // before its port count is lowered.
   logic   [Entries-1:0] fill_done_q;
   entry_t               fill_entry;
   logic                 fill_any;
@@ -253,6 +262,9 @@ module lse_hn_mem
         fill_any   = 1'b1;
         fill_entry = entry_t'(e);
       end
+    end
+    for (int p = 0; p < MaxMemPorts; p++) begin
+      rd_fill_drop[p] = fill_any && port_q[fill_entry] == PortWidth'(p);
     end
   end
 
@@ -321,7 +333,7 @@ module lse_hn_mem
       for (int p = 0; p < MaxMemPorts; p++) begin
         rd_count_q[p] <= rd_count_q[p]
             + LimitWidth'(issue && !job_last.write && issue_port == PortWidth'(p))
-            - LimitWidth'(fill_any && port_q[fill_entry] == PortWidth'(p));
+            - LimitWidth'(rd_fill_drop[p]);
         wr_count_q[p] <= wr_count_q[p]
             + LimitWidth'(issue && job_last.write && issue_port == PortWidth'(p))
             - LimitWidth'(comp_valid && comp_wait && (32'(comp_slot) < Slots &&
