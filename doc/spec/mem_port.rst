@@ -164,10 +164,19 @@ request. Homes avoid it by keeping at most 64 reads (from the REQ flit to the
 last CompData beat) and 32 writes (from the REQ flit to CompDBIDResp)
 outstanding at one port, counted over all homes together. Within those limits
 the port takes a REQ flit every cycle, and a stream of writes never delays a
-read. When the homes keep 64 reads outstanding against a memory with a fixed
-100-cycle read latency that returns an R beat every cycle, and DAT credits
-come back as an XP input returns them, the port sends a CompData beat every
-cycle, which is 0.5 lines per cycle.
+read.
+
+With a memory of fixed latency *M* that returns an R beat every cycle, a read
+is counted at its home for *M* + 13 cycles plus two cycles for every
+crosspoint its ReadNoSnp passes and two for every crosspoint its CompData
+passes, when neither waits on the way. For *M* = 100 and a home at the next
+crosspoint (two crosspoints each way) this is 121 cycles, so
+64 reads keep the R channel busy and the port sends a CompData beat every
+cycle (0.5 lines per cycle), as long as each beat leaves the port's
+crosspoint in the cycle after it reaches it. The XP input holds exactly the
+four beats of the credit loop, so every cycle that a beat waits there for an
+output taken by another DAT flow is a cycle without a beat, and the rate falls
+by that share.
 
 A write behind another write to the same line gets its staging buffer, and so
 its CompDBIDResp, only after the earlier write has issued its AW.
