@@ -248,11 +248,14 @@ every stripe count, top bit positions above 47, map entries above the port
 count, illegal counts and a reset.
 
 Synthesis at the slow corner (``make synth-lse_mem_port``) gives the port
-427 ps of setup slack at 3,125 ps (about 71,900 cells, 17,000 of them
-registers, beside the register-file macros). The worst path runs from a read slot's valid bit through the AR
-arbiter and the 64-way address multiplexer into the AR register, so that stage
-is the first to split if layout loses the margin. The CompData egress is not
-among the 200 worst ends. The home address map meets the clock with 600 ps to
+376 ps of setup slack at 3,125 ps (about 72,100 cells, 17,000 of them
+registers, beside the register-file macros). The worst path runs from a write
+request's wait flag through the AW arbiter into the line of the AXI write
+slot, and the AR path from a read slot's valid bit through the AR arbiter and
+the 64-way address multiplexer follows at 413 ps. Neither path changed with the
+two queue bypasses of the read loop, which alone gave 496 ps and 504 ps, so
+the spread is the tool's. The CompData egress is not among the 200 worst ends.
+The home address map meets the clock with 600 ps to
 spare. The port's layout is described under Implementation.
 
 Not done: WriteDataCancel is not exercised by the testbench, and the port has
