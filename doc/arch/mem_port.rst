@@ -15,7 +15,9 @@ Request intake
 
 REQ flits enter an 8-entry FIFO whose places are the REQ credits. The head moves
 into the decode register, and from there one request per cycle is placed in a
-read slot or a write request entry. The free entry is found a cycle ahead: a
+read slot or a write request entry. A flit that finds the FIFO empty and the
+decode register free is loaded into the register from the link, and its
+credit goes back at once. The free entry is found a cycle ahead: a
 priority encoder works on the registered busy vector with the entry taken in
 the current cycle masked out, so the allocation itself only reads a register.
 
@@ -79,12 +81,14 @@ The CompData egress has three stages:
      - beat queue popped while the output queue has room, RAM read, slot
        header fields registered
    * - 1
-     - RAM output and header written into the 3-entry output queue
+     - RAM output and header written into the 3-entry output queue, or, when
+       the queue is empty and a DAT credit is held, built into the DAT
+       register at once
    * - 2
      - output queue head popped when a DAT credit is held, flit built with
        its header and data parity into the DAT register, credit spent
    * - 3
-     - flit on the link
+     - flit on the link (cycle 2 when the beat passed the queue)
 
 The DAT credit is spent at the DAT register, so the credit loop is the four
 cycles an XP input covers (Crosspoint, Buffers and the credit round trip) and
@@ -244,11 +248,14 @@ every stripe count, top bit positions above 47, map entries above the port
 count, illegal counts and a reset.
 
 Synthesis at the slow corner (``make synth-lse_mem_port``) gives the port
-427 ps of setup slack at 3,125 ps (about 71,900 cells, 17,000 of them
-registers, beside the register-file macros). The worst path runs from a read slot's valid bit through the AR
-arbiter and the 64-way address multiplexer into the AR register, so that stage
-is the first to split if layout loses the margin. The CompData egress is not
-among the 200 worst ends. The home address map meets the clock with 600 ps to
+376 ps of setup slack at 3,125 ps (about 72,100 cells, 17,000 of them
+registers, beside the register-file macros). The worst path runs from a write
+request's wait flag through the AW arbiter into the line of the AXI write
+slot, and the AR path from a read slot's valid bit through the AR arbiter and
+the 64-way address multiplexer follows at 413 ps. Neither path changed with the
+two queue bypasses of the read loop, which alone gave 496 ps and 504 ps, so
+the spread is the tool's. The CompData egress is not among the 200 worst ends.
+The home address map meets the clock with 600 ps to
 spare. The port's layout is described under Implementation.
 
 Not done: WriteDataCancel is not exercised by the testbench, and the port has
