@@ -228,6 +228,9 @@ task automatic test_mem_bandwidth();
   int unsigned issued = 0;
   longint unsigned start;
   longint unsigned stop;
+  int unsigned lines;
+  int unsigned beats;
+  longint unsigned elapsed;
   real rate;
   fabric_reset();
   bring_up();
@@ -268,8 +271,13 @@ task automatic test_mem_bandwidth();
     samples++;
     repeat (100) @(posedge clk);
   end
+  // The samples' register reads can run past the planned end, so the rate is
+  // taken over the cycles that really passed.
   while (dv_cycle < stop) @(posedge clk);
-  rate = real'(credit_r_lines[0] - lines_before) / real'(window);
+  lines = credit_r_lines[0] - lines_before;
+  beats = credit_r_beats[0] - beats_before;
+  elapsed = dv_cycle - start;
+  rate = real'(lines) / real'(elapsed);
   credit_streaming = 0;
 
   $display(
@@ -277,9 +285,9 @@ task automatic test_mem_bandwidth();
       CreditBwLatency, Build == BUILD_LARGE ? "large" : "small", rate, CreditBwTarget);
   lse_report::info($sformatf(
                    "memory port 0: %0d lines and %0d R beats in %0d cycles, on average over %0d samples READ_SLOTS %0.1f, READS_ON_AXI %0.1f and PORT_OUT0 reads %0.1f over the slices",
-                   credit_r_lines[0] - lines_before,
-                   credit_r_beats[0] - beats_before,
-                   window,
+                   lines,
+                   beats,
+                   elapsed,
                    samples,
                    samples == 0 ? 0.0 : real'(slots_sum) / real'(samples),
                    samples == 0 ? 0.0 : real'(on_axi_sum) / real'(samples),
