@@ -114,10 +114,11 @@ behind it are empty, and it is decided in the cycle it appears: PCrdReturn relea
 anything else is admitted or answered with RetryAck. The free entry is chosen
 a cycle ahead by a priority encoder on the registered free vector.
 
-Each class *c* (``qos[3:2]``) counts entries held (``used``) and grants
-outstanding (``granted``). Its shortfall is ``min - used - granted`` when
-positive. With ``avail = free - Σ granted``, a class fits when ``avail`` is
-greater than the sum of the other classes' shortfalls.
+Each class *c* (``qos[3:2]``, or ``pcrd_type`` for a PCrdReturn) counts
+entries held (``used``) and grants outstanding (``granted``). Its shortfall is
+``min - used - granted`` when positive. With ``avail = free - Σ granted``, a
+class fits when ``avail`` is greater than the sum of the other classes'
+shortfalls.
 
 The sums take most of a cycle, so they are computed from the registered
 counters and compared a cycle ahead against the margins needed for 0, 1 and 2

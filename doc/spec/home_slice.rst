@@ -35,11 +35,15 @@ Identifiers
        victim buffer
    * - ``pcrd_type`` of RetryAck and PCrdGrant
      - the request's class, ``qos[3:2]``
+   * - class of the grant returned by PCrdReturn
+     - the PCrdReturn's ``pcrd_type``
 
 A CompAck, write data and snoop answers must carry the DBID or TxnID given
 above. Requests without ``allow_retry`` must use a grant of the class named by
 ``qos[3:2]``; one that finds no grant is still admitted when an entry is free
-and is recorded as a protocol error.
+and is recorded as a protocol error. A PCrdReturn gives back one grant of the
+class named by its ``pcrd_type``, whatever its ``qos``. One that names a class
+with no grant outstanding changes nothing.
 
 A class has at most one PCrdGrant outstanding per eight tracker entries (8 in
 both builds, and 1 in a tracker of fewer than 16 entries), so

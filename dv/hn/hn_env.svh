@@ -616,6 +616,7 @@ class hn_env;
         if (!known) run_cam_tests(name, known);
         if (!known) run_closure_tests(name, known);
         if (!known) run_review_tests(name, known);
+        if (!known) run_retry_tests(name, known);
         if (!known) hn_report::fail({"unknown test ", name});
       end
     endcase
@@ -993,4 +994,5 @@ class hn_env;
   `include "hn_cam_tests.svh"
   `include "hn_closure_tests.svh"
   `include "hn_review_tests.svh"
+  `include "hn_retry_tests.svh"
 endclass

@@ -40,6 +40,10 @@ HNV_PASS += broadcast_isolated_read_clean broadcast_isolated_read_not_shared_dir
   broadcast_isolated_atomic_compare broadcast_isolated_atomic_store \
   broadcast_isolated_write_partial broadcast_isolated_write_full
 HNV_PASS += lost_way_isolated_owner lost_way_owner_isolated_first
+
+# admission by class and the class of a PCrdReturn
+HNV_RETRY := retry_return_class
+HNV_PASS += $(HNV_RETRY)
 HNV_ALL := $(HNV_PASS) $(HNV_MORE)
 
 # rebuilds against a victim reservation and the purge end, on a slice of one
@@ -57,7 +61,8 @@ HNV_REDUCED_WAYS := 2 1
 UNIT_TESTS += test-hn
 MATRIX_TESTS += test-hn-all test-hn-bench
 
-.PHONY: test-hn test-hn-all test-hn-bench test-hn-atomic-slice test-hn-cam test-hn-reduced
+.PHONY: test-hn test-hn-all test-hn-bench test-hn-atomic-slice test-hn-cam test-hn-reduced \
+  test-hn-retry
 
 # $(call hnv_sim,FILELIST,TEST,LOG,PARAMS): one run in the simulator; a non-zero
 # exit adds a failed count, so a crash or a fired assertion is never a pass
@@ -124,6 +129,11 @@ test-hn-atomic-slice:
 # the serialization tests alone, for the mutants
 test-hn-cam:
 	$(call hnv_sim_suite,$(HNV_CAM))
+	@bash dv/bin/log_summary.sh $(HNV_LOGS)/hn_*.log
+
+# the admission and PCrdReturn tests alone
+test-hn-retry:
+	$(call hnv_sim_suite,$(HNV_RETRY))
 	@bash dv/bin/log_summary.sh $(HNV_LOGS)/hn_*.log
 
 test-hn-all:

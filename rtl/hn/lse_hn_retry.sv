@@ -48,10 +48,13 @@ module lse_hn_retry
 
   // REQUEST DECODE
   class_t req_class;
+  class_t return_class;
   logic   req_is_pcrd_return;
   logic   req_needs_entry;
 
+  // A PCrdReturn names its class by pcrd_type, every other request by qos.
   assign req_class          = class_t'(req_flit.qos[QosWidth-1-:ClassWidth]);
+  assign return_class       = class_t'(req_flit.pcrd_type);
   assign req_is_pcrd_return = req_flit.opcode == REQ_PCRD_RETURN;
   assign req_needs_entry    = req_valid && !req_is_pcrd_return;
 
@@ -292,8 +295,9 @@ module lse_hn_retry
         granted_next = granted_q[c];
         if (req_admit && req_class == class_t'(c)) used_next = used_next + 1'b1;
         if (retire_valid && retire_class == class_t'(c)) used_next = used_next - 1'b1;
-        if (req_valid && req_class == class_t'(c) && granted_q[c] != '0 &&
-            (req_is_pcrd_return || (req_admit && !req_flit.allow_retry)))
+        if (req_valid && req_is_pcrd_return && return_class == class_t'(c) && granted_q[c] != '0)
+          granted_next = granted_next - 1'b1;
+        if (req_admit && !req_flit.allow_retry && req_class == class_t'(c) && granted_q[c] != '0)
           granted_next = granted_next - 1'b1;
         if (grant_fire && grant_class == class_t'(c)) granted_next = granted_next + 1'b1;
         used_q[c]        <= used_next;
