@@ -127,17 +127,29 @@ events of the previous cycle that the sums did not see: a fresh admission and
 a grant for the fit test, any admission and a RetryAck for the admission
 test. PCrdReturn and retirements never lower a margin and are not counted, so
 the test is exact in a cycle after no such event and one entry stricter per
-event otherwise. The "below its minimum" flag that orders
-the grant classes is a cycle old, which changes only the order.
+event otherwise. The reserve test below takes one spare only when the
+previous cycle's request was of the same class and lowered its margin (a
+fresh admission, or a RetryAck or credit admission that raised its held back
+count). The test is therefore exact for back-to-back requests, whatever their
+classes. The "below its minimum" flag that orders the grant classes is a
+cycle old, which changes only the order.
 
 - A class has at most ``GrantLimit`` PCrdGrants outstanding (one eighth of
   the tracker, 8 with 64 entries, and 1 below 16 entries). Its held back
   count is the smaller of the grants it still owes and its room under the
   limit (``GrantLimit - granted``).
-- A request with ``allow_retry`` set is admitted only while ``avail`` is
+- A request with ``allow_retry`` set is admitted while ``avail`` is
   greater than the other classes' shortfall plus the held back count of every
   class. Every grant the limit allows can therefore still be sent, and a fresh
   request never takes the entry of the next grant.
+- A request with ``allow_retry`` set of a class below its minimum is also
+  admitted while its shortfall is greater than its own class's held back
+  count and ``avail`` covers the sum of all shortfalls (the reserve test).
+  Taking a reserved entry lowers ``avail`` and the class's shortfall
+  together, so no other class's margin moves and no other waiter loses its
+  entry. Only the class's own waiters must still be covered. With the
+  shortfalls covered, a class that is still short has an entry that no
+  grant holds, so the reserve test needs no free-entry margin of its own.
 - A request with ``allow_retry`` clear uses one grant of its class.
 - A retried requester is pushed into its class queue once, with a count of
   grants owed. Each cycle with room in the RSP queue, one grant goes to the
@@ -166,6 +178,17 @@ limit allows and each resend or PCrdReturn makes room for the next one. A
 request retried under load now waits longer for its grant (the queue drains
 at up to ``GrantLimit`` grants per resend round trip), which we accept in
 return for a full tracker.
+
+The held back count alone is not enough for a class below its minimum. When
+one class has filled every entry beyond the other classes' minimums and is
+owed grants, its grants cannot be sent until the short classes reach their
+minimums, yet they would be charged against those classes and every request
+of theirs retried. With ``avail`` equal to the sum of the shortfalls, a
+short class's margin is its own shortfall, so the reserve test compares it
+with the class's own waiters only. The reserve flags are two comparisons per
+class in the stage a cycle ahead. Each class's spare is registered at the end
+of the decision cycle, so the next decision only selects a flag and ORs it
+with the fresh flag.
 
 Reset minimums are 4 per class with 32 entries or more, and 0 below that,
 because four classes of four would not fit a small tracker.

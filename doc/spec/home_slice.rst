@@ -52,12 +52,30 @@ retried requesters oldest first, and a requester owed several grants goes
 back to the end of the queue after each one.
 
 The entries of a class's reserved minimum (``CLASS_MIN``) are kept from the
-other classes, but they are reached through the grants. Entries held back
-for owed grants count against every class, so a request of a class below
-its minimum can get RetryAck while entries are free. The next grant then
-goes to a class below its minimum that has waiters, so such a request is
-retried at most once and admitted on its resend, and the class reaches its
-minimum while the other classes keep every entry they hold.
+other classes. A class is below its minimum while its ``CLASS_USED`` plus
+``CLASS_GRANTED`` is less than its ``CLASS_MIN``, and the difference is its
+unused minimum. The grants a class is owed are its RetryAcks less its
+PCrdGrants, counted only up to its grant limit less its ``CLASS_GRANTED``.
+
+- A request with ``allow_retry`` set of a class below its minimum is admitted
+  at once while its unused minimum is greater than the grants its class is
+  owed. Requests and grants of the other classes never change this, and an
+  entry retired or a grant returned counts from the second cycle after it.
+  The rule holds while the free entries less the grants outstanding cover
+  the unused minimums of all classes, which every admission and grant keeps.
+  Only a ``CLASS_MIN`` raised while the slice is busy, or a request without
+  ``allow_retry`` that found no grant, can break that until entries retire.
+- Otherwise a request with ``allow_retry`` set is admitted only while the
+  free entries less the grants outstanding exceed the unused minimums of the
+  other classes plus the grants owed to every class.
+- A PCrdGrant is sent only while the free entries less the grants outstanding
+  exceed the unused minimums of the other classes. Of the classes that have
+  waiters and can be granted, the highest class below its minimum gets the
+  next grant, and otherwise the highest class. The minimum is judged on the
+  counts of the previous cycle.
+
+A class below its minimum therefore reaches it with no RetryAck while it has
+no waiters, and the other classes keep every entry they hold.
 
 Completions
 ~~~~~~~~~~~

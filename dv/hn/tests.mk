@@ -42,7 +42,7 @@ HNV_PASS += broadcast_isolated_read_clean broadcast_isolated_read_not_shared_dir
 HNV_PASS += lost_way_isolated_owner lost_way_owner_isolated_first
 
 # admission by class and the class of a PCrdReturn
-HNV_RETRY := retry_return_class
+HNV_RETRY := retry_return_class retry_class_min
 HNV_PASS += $(HNV_RETRY)
 HNV_ALL := $(HNV_PASS) $(HNV_MORE)
 

@@ -73,7 +73,12 @@ module lse_hn_retry
   logic [  SumWidth-1:0]                     granted_total;
   logic [  SumWidth-1:0]                     avail;
   logic [QosClasses-1:0][      SumWidth-1:0] others_short;
+  logic [QosClasses-1:0][      SumWidth-1:0] class_held;
+  logic [QosClasses-1:0]                     owed_under_room;
+  logic [QosClasses-1:0]                     owed_over_room;
   logic [  SumWidth-1:0]                     held_back;
+  logic [  SumWidth-1:0]                     short_total;
+  logic                                      minimums_kept;
   logic [QosClasses-1:0][OwedCountWidth-1:0] owed_class_q;
 
   always_comb begin
@@ -90,7 +95,10 @@ module lse_hn_retry
       logic [SumWidth-1:0] room;
       room = (SumWidth'(granted_q[c]) < SumWidth'(GrantLimit)) ?
           SumWidth'(GrantLimit) - SumWidth'(granted_q[c]) : '0;
-      held_back += (owed_class_q[c] < OwedCountWidth'(room)) ? SumWidth'(owed_class_q[c]) : room;
+      owed_under_room[c] = owed_class_q[c] < OwedCountWidth'(room);
+      owed_over_room[c]  = owed_class_q[c] > OwedCountWidth'(room);
+      class_held[c]      = owed_under_room[c] ? SumWidth'(owed_class_q[c]) : room;
+      held_back += class_held[c];
     end
 
     avail = (SumWidth'(trk_free_count) > granted_total) ?
@@ -99,22 +107,33 @@ module lse_hn_retry
       others_short[c] = '0;
       for (int o = 0; o < QosClasses; o++) if (o != c) others_short[c] += SumWidth'(shortfall[o]);
     end
+
+    // Every admission and grant keeps the minimums covered, so only a minimum
+    // raised while busy or a protocol error can leave them uncovered.
+    short_total   = others_short[0] + SumWidth'(shortfall[0]);
+    minimums_kept = avail >= short_total;
   end
 
   logic [QosClasses-1:0][Spare-1:0] fits_q;  // free entries over the others' shortfall plus k
   logic [QosClasses-1:0][Spare-1:0] fresh_q;  // the same, plus the held back grants
+  logic [QosClasses-1:0][      1:0] reserve_q;  // shortfall over the class's own held back plus k
   logic [QosClasses-1:0]            short_q;  // class below its minimum
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fits_q  <= '0;
-      fresh_q <= '0;
-      short_q <= '0;
+      fits_q    <= '0;
+      fresh_q   <= '0;
+      reserve_q <= '0;
+      short_q   <= '0;
     end else begin
       for (int c = 0; c < QosClasses; c++) begin
         for (int k = 0; k < Spare; k++) begin
           fits_q[c][k]  <= avail > others_short[c] + SumWidth'(k);
           fresh_q[c][k] <= avail > others_short[c] + held_back + SumWidth'(k);
+        end
+        for (int k = 0; k < 2; k++) begin
+          reserve_q[c][k] <= minimums_kept &&
+              SumWidth'(shortfall[c]) > class_held[c] + SumWidth'(k);
         end
         short_q[c] <= shortfall[c] != '0;
       end
@@ -136,13 +155,25 @@ module lse_hn_retry
   assign fit_spare   = 2'(consume_q) + 2'(grant_q);
   assign fresh_spare = 2'(admit_q) + 2'(push_q);
 
+  // Only a request of the class itself lowers its reserve margin: a fresh
+  // admission takes a reserved entry, a RetryAck or a credit admission can
+  // raise its held back count. One request is decided per cycle, so one
+  // spare is enough, and it is chosen per class at the end of the cycle. A
+  // grant lowers the shortfall and the held back count together. With the
+  // minimums kept, a class still short has a free entry that no grant holds,
+  // so the reserve test needs no free count of its own.
+  logic [QosClasses-1:0] reserve_spare;
+  logic [QosClasses-1:0] reserve_spare_q;
+
   logic [QosClasses-1:0] class_fits;
   logic [QosClasses-1:0] class_fresh;
+  logic [QosClasses-1:0] class_reserve;
 
   always_comb begin
     for (int c = 0; c < QosClasses; c++) begin
-      class_fits[c]  = 32'(fit_spare) < Spare && fits_q[c][fit_spare];
-      class_fresh[c] = 32'(fresh_spare) < Spare && fresh_q[c][fresh_spare];
+      class_fits[c]    = 32'(fit_spare) < Spare && fits_q[c][fit_spare];
+      class_fresh[c]   = 32'(fresh_spare) < Spare && fresh_q[c][fresh_spare];
+      class_reserve[c] = reserve_q[c][reserve_spare_q[c]];
     end
   end
 
@@ -155,6 +186,9 @@ module lse_hn_retry
   // waiter is about to be granted. Reserving an entry for every owed grant
   // let the reservations fill the tracker while the resends were stuck behind
   // a full REQ path.
+  // A class below its minimum takes one of its own reserved entries instead.
+  // That leaves every other class's margin as it was, so only the class's
+  // own waiters need to be covered.
   logic   fresh_admit;
   logic   credit_admit;
   logic   req_retry;
@@ -162,7 +196,7 @@ module lse_hn_retry
   logic   grant_found;
   class_t grant_class;
 
-  assign fresh_admit = req_flit.allow_retry && class_fresh[req_class];
+  assign fresh_admit = req_flit.allow_retry && (class_fresh[req_class] || class_reserve[req_class]);
   assign credit_admit = !req_flit.allow_retry && (granted_q[req_class] != '0);
   assign req_bad_credit = req_needs_entry && !req_flit.allow_retry && (granted_q[req_class] == '0);
   assign req_admit      = req_needs_entry && (fresh_admit || credit_admit || (req_bad_credit && class_fits[req_class]));
@@ -171,17 +205,26 @@ module lse_hn_retry
   assign req_stall = req_needs_entry && !req_admit && (grant_found || !rsp_ready);
   assign consume = req_admit && !credit_admit;
 
+  always_comb begin
+    for (int c = 0; c < QosClasses; c++) begin
+      reserve_spare[c] = req_class == class_t'(c) && (consume ||
+          (owed_push && owed_under_room[c]) || (req_admit && credit_admit && owed_over_room[c]));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      consume_q <= 1'b0;
-      admit_q   <= 1'b0;
-      grant_q   <= 1'b0;
-      push_q    <= 1'b0;
+      consume_q       <= 1'b0;
+      admit_q         <= 1'b0;
+      grant_q         <= 1'b0;
+      push_q          <= 1'b0;
+      reserve_spare_q <= '0;
     end else begin
-      consume_q <= consume;
-      admit_q   <= req_admit;
-      grant_q   <= grant_fire;
-      push_q    <= owed_push;
+      consume_q       <= consume;
+      admit_q         <= req_admit;
+      grant_q         <= grant_fire;
+      push_q          <= owed_push;
+      reserve_spare_q <= reserve_spare;
     end
   end
 
