@@ -96,8 +96,8 @@ module lse_hn_retry
       room = (SumWidth'(granted_q[c]) < SumWidth'(GrantLimit)) ?
           SumWidth'(GrantLimit) - SumWidth'(granted_q[c]) : '0;
       owed_under_room[c] = owed_class_q[c] < OwedCountWidth'(room);
-      owed_over_room[c]  = owed_class_q[c] > OwedCountWidth'(room);
-      class_held[c]      = owed_under_room[c] ? SumWidth'(owed_class_q[c]) : room;
+      owed_over_room[c] = owed_class_q[c] > OwedCountWidth'(room);
+      class_held[c] = owed_under_room[c] ? SumWidth'(owed_class_q[c]) : room;
       held_back += class_held[c];
     end
 
