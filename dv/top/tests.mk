@@ -55,7 +55,7 @@ TOP_TESTS_PASSING += atom_unmapped atom_lost atom_cancel iso_rebuild cov_snoops 
 TOP_TESTS_PASSING += cov_per_write_errors
 TOP_TESTS_PASSING += cov_nsd_owner cov_clean_copyback sf_set_pressure
 TOP_TESTS_PASSING += grant_order plru_victim class_min cluster_reset cluster_reset_fault
-TOP_TESTS_PASSING += dvm_entries grant_pairs copyback_lost_way stash_pending_wb
+TOP_TESTS_PASSING += dvm_entries grant_pairs copyback_lost_way stash_pending_wb pcrd_return_class
 
 # The large build's tests in CI: random traffic, and the grants of more home
 # and class pairs than the small build has.
