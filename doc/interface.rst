@@ -69,6 +69,9 @@ each slice sweeps its tag and filter arrays to invalid, which takes at most
   and completes it once the fabric is ready.
 
 ``noc_ready`` rises when the sweep is done and stays high until the next reset.
+Counted at the port, it rises at most 517 rising edges of ``clk`` after the
+release of ``rst_n``: two for the reset synchronizer, at most 514 for the
+sweep and one for the ``noc_ready`` register.
 The first transfer may be presented in the first cycle after ``noc_ready``
 rises.
 
@@ -115,9 +118,11 @@ Every crosspoint has device ports 0 and 1, and corner crosspoints add 2 and 3.
      - port 2 of (3,3)
      - port 2 of (1,1)
 
-In the large build the slices are therefore 0x02, 0x12, 0x2A, 0x3A, 0x42,
-0x52, 0x6A and 0x7A, and the memory ports 0x0A, 0x1A, 0x22, 0x5A, 0x62 and
-0x72, each listed in crosspoint order. Cluster *i* owns bit *i* of every
+In crosspoint order, the large build's slices are therefore 0x02, 0x42,
+0x2A, 0x6A, 0x12, 0x52, 0x3A and 0x7A, and its memory ports 0x22, 0x62, 0x0A,
+0x72, 0x1A and 0x5A. The small build's slices are 0x02 and 0x2A, and its
+memory ports 0x22 and 0x0A. Slice *s* and memory port *p* are the *s*-th and
+*p*-th of these lists, counting from 0. Cluster *i* owns bit *i* of every
 presence vector.
 
 Flits
@@ -455,9 +460,13 @@ handshake, a request from the sender and an acknowledge from the receiver.
 
 A sender raises its request only from stop and lowers it only from run. A
 receiver raises ack only from activate and lowers it only from deactivate.
-Credits are granted afresh on every activation. While ``cl_noc_rst_n`` is low
-both directions are in stop at once, and every credit that either side held is
-discarded.
+The port holds at most 31 credits on each of RSP, DAT and SNP towards the
+cluster, so a cluster must not grant a credit on a channel while the port
+holds 31 unspent credits of it. Credits are granted afresh on every
+activation. While ``cl_noc_rst_n`` is low both directions are in stop at once,
+and every credit that either side held is discarded. ``cl_noc_rst_n`` is
+sampled on ``clk`` like data, with no synchronizer, so it must be driven from
+a flop clocked by ``clk``.
 
 The detailed rules of the cluster port (domain entry and exit, the owed
 response table, timeouts and isolation) are in the cluster port section.
@@ -478,7 +487,9 @@ Both tops have the ports below, with ``C`` clusters and ``M`` memory ports
 (16 and 6 in the large build, 4 and 2 in the small). Channel ports use the
 ``*_chan_t`` structs of ``lse_pkg`` (a valid bit and a flit). AXI ports use its
 ``axi_ax_t``, ``axi_w_t``, ``axi_b_t`` and ``axi_r_t`` structs with a separate
-valid and ready.
+valid and ready. Index *p* of the ``noc_mem_*`` and ``mem_noc_*`` ports is
+memory port *p* (Node IDs and placement), the number that ``SAM_STRIPE_MAP``,
+``PORT_LIMITp`` and ``PORT_OUTp`` use.
 
 .. list-table::
    :header-rows: 1
@@ -502,7 +513,7 @@ valid and ready.
    * - ``cl_noc_rst_n``
      - in
      - C
-     - cluster in reset, active low
+     - cluster in reset, active low, driven from a flop clocked by ``clk``
    * - ``cl_noc_req``, ``cl_noc_rsp``, ``cl_noc_dat``
      - in
      - C x chan

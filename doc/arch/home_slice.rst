@@ -728,8 +728,9 @@ belong to held lines.
 Patrol scrub
 ~~~~~~~~~~~~
 
-The walker also issues PASS_SCRUB every ``SCRUB_INTERVAL`` cycles when the
-pipeline has nothing else to do. The scrub pass is a lookup with no decision.
+The walker also issues PASS_SCRUB when a scrub pass is due and the pipeline
+has nothing else to do, so an idle slice scrubs once every ``SCRUB_INTERVAL``
++ 1 cycles. The scrub pass is a lookup with no decision.
 It reads the data way of its position only when that way's tag is valid,
 because the data array is not swept after reset. Errors are handled by the
 ordinary paths above.

@@ -48,6 +48,10 @@ held on either side is discarded. Credits are granted afresh on every
 activation. Before ``noc_ready`` the port grants no credit and raises no ack or
 request.
 
+After an orderly stop, ``cl_noc_rst_n`` may fall from the cycle after the one
+in which the last handshake signal of the two directions falls. A fall in that
+cycle itself is taken as a link fault.
+
 A link fault isolates the cluster (see Isolation). These are link faults:
 
 - ``cl_noc_rst_n`` low while either direction is out of stop, while the cluster
@@ -112,8 +116,9 @@ node. Otherwise the first match wins:
 2. the hashed group, if it is valid and its range contains the address,
 3. the misc node, which answers unmapped addresses with an error.
 
-A region covers ``2^size`` bytes from its base, with ``size`` from 12 to 48
-(smaller values act as 12). Base bits below ``size`` are ignored. The hashed
+A region covers ``2^size`` bytes from its base, with ``size`` from 12 to 48.
+Smaller values act as 12 and larger ones as 48, and the field reads back the
+value written. Base bits below ``size`` are ignored. The hashed
 group picks one of 1, 2, 4 or 8 targets by an XOR fold of the masked line
 address: with ``m = PA[47:6] & mask`` and ``n`` index bits, index bit ``k`` is
 the XOR of every bit ``m[i]`` with ``i mod n = k``.

@@ -123,8 +123,12 @@ Messages
 - The old value returns in its own byte lanes of the beat whose ``data_id``
   equals ``addr[5]``. Every other byte of the two CompData beats is zero, and
   ``byte_en`` is set as on every CompData.
-- Atomics never expect a CompAck. ``exp_comp_ack`` and ``excl`` of an atomic
-  are ignored, and ``comp_ack_req`` of its completion is clear.
+- The home never expects a CompAck for an atomic. It ignores
+  ``exp_comp_ack`` and ``excl`` of an atomic, and ``comp_ack_req`` of the
+  slice's completion is clear. The cluster still sees the cluster port's
+  rule (Cluster port, Identifiers on the cluster link): an atomic sent with
+  ``exp_comp_ack`` set gets its completion with ``comp_ack_req`` set, and the
+  port waits for the CompAck.
 - Atomics to one line are performed in the order the tracker accepted them,
   like every other request to the line. Atomics to different lines proceed
   in parallel.

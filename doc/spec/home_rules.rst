@@ -90,6 +90,13 @@ SnpCleanFwd and SnpNotSharedDirtyFwd go to the owner at once, whatever other
 holders the line has, so the owner forwards CompData_SC to them and never a
 unique state.
 
+A cluster may give any snoop answer that CHI allows from its state (UC, UD,
+SC, SD or I), and the home takes every one of them. For instance, a cluster in
+UD may answer SnpShared with SnpRespData in SD, or in SC passing dirty, and
+SnpCleanShared with SnpRespData in UC passing dirty. A cluster in SC or I may
+answer a Fwd snoop without forwarding, and the home then serves the requester
+itself.
+
 An owner answers SnpSharedFwd by keeping SC (from UC) or SD (from UD or SD) and
 forwarding CompData_SC. It answers SnpUniqueFwd by going to I and forwarding
 CompData_UC, or CompData_UD_PD when it held the line dirty. It answers

@@ -476,18 +476,18 @@ error in a dirty victim is corrected in the data written and counted.
 Patrol scrub
 ~~~~~~~~~~~~
 
-When ``SCRUB_INTERVAL`` is not zero, the slice makes one scrub pass each time
-that many cycles have passed since the last one, in a cycle in which no
-request wants the pipeline. A scrub pass reads filter set *s*, cache set
+When ``SCRUB_INTERVAL`` is not zero, the slice counts the cycles since its
+last scrub pass. A pass falls due when the count reaches ``SCRUB_INTERVAL``
+and is made in the next cycle in which no request wants the pipeline, so an
+idle slice makes one pass every ``SCRUB_INTERVAL`` + 1 cycles. A scrub pass reads filter set *s*, cache set
 *s* mod the cache set count, and data way *w* of that cache set when its tag
 is valid. *s* counts from 0 to 2,047 and then *w* moves on, so every data way
 is read once in 32,768 scrub passes. Errors found are handled as in the
 table above, so a stored single-bit error is corrected in storage and counted
 once.
 
-A new ``SCRUB_INTERVAL`` applies to the interval under way. The next pass is
-due once the cycles counted since the last pass reach the new value, at once
-if they already have, so the first pass after the scrubber is turned on is
+A new ``SCRUB_INTERVAL`` applies to the interval under way. The next pass
+falls due once the count reaches the new value, at once if it already has, so the first pass after the scrubber is turned on is
 due within the new interval. A pass that falls due while a purge or a
 ``LOST_RELEASE`` walk runs is made when the walk ends.
 

@@ -278,7 +278,8 @@ clears one.
      - RW
      - 0x3001 for *n* = 0, otherwise 0
      - [0] ``ENABLE``, [13:8] ``SIZE``, the log2 of the region size in bytes
-       (values below 12 act as 12, above 48 as 48)
+       (values below 12 act as 12, above 48 as 48, and the field reads back
+       the value written)
    * - 0x104 + 0x10 *n*
      - ``REGION_BASE_LO`` *n*
      - RW

@@ -4,8 +4,9 @@ Memory port
 A memory port is a subordinate on the mesh and an AXI4 manager towards one
 memory controller. Homes send it ReadNoSnp and WriteNoSnp requests for whole
 lines, and it turns each into one AXI4 burst. It has no cache and keeps no
-data after a request completes. In the large build the memory ports are nodes
-0x0A, 0x1A, 0x22, 0x5A, 0x62 and 0x72, and in the small build 0x22 and 0x0A.
+data after a request completes. Memory port *p* is the *p*-th of the list in
+crosspoint order (Node IDs and placement): nodes 0x22, 0x62, 0x0A, 0x72, 0x1A
+and 0x5A in the large build, and 0x22 and 0x0A in the small build.
 
 Messages with the home
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -205,9 +206,9 @@ wins:
    to 16 to 48 and ``BASE`` is ``{REGIONr_BASE, 16'h0}``. The target is the
    region's node ID.
 2. otherwise stripe *i* of the stripe count *N*, whose target is the memory
-   port numbered ``SAM_STRIPE_MAP`` [3i+2:3i], counting in the order of the
-   node IDs given at the top of this section. A value of the build's port
-   count or more selects port 0.
+   port numbered ``SAM_STRIPE_MAP`` [3i+2:3i], counting in crosspoint order
+   as at the top of this section. A value of the build's port count or more
+   selects port 0.
 
 With ``T(k) = PA[TOPk]`` for a position below 48 and 0 otherwise, and
 ``H = PA[10:8] ^ PA[13:11] ^ PA[16:14]``:
