@@ -298,6 +298,7 @@ module lse_mem_rd
   logic out_valid;
   logic out_bypass;
   logic dat_load;
+  logic dat_credit;
   logic [OutCountWidth-1:0] out_count;
 
   assign out_push.beat = s1_beat_q;
@@ -334,7 +335,6 @@ module lse_mem_rd
   end
 
   // DAT EGRESS
-  logic dat_credit;
   logic [CreditCountWidth-1:0] dat_credit_count;
   dat_flit_t dat_flit;
   logic dat_valid_q;
