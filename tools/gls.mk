@@ -7,8 +7,8 @@ GLS_NETLIST = $(SYN_DIR)/lse_noc_small/lse_noc_small.v
 GLS_TEST ?= sharing
 GLS_SEED ?= 1
 GLS_TIMEOUT ?= 3600
-GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
-  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_RVT_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)
+GLS_CELLS = $(GLS_RVT_CELLS) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_MACRO_MODELS := $(wildcard rtl/common/fake*.sv)
 GLS_FILES = rtl/common/lse_pkg.sv rtl/common/lse_secded_pkg.sv $(GLS_MACRO_MODELS) \
   $(GLS_CELLS) $(GLS_NETLIST)
@@ -17,7 +17,7 @@ GLS_FLAGS := $(SIM_FLAGS) -nospecify
 .PHONY: gls gls-xstart gls-netlist
 
 gls-netlist: platform-check
-	@test -n "$(filter %_RVT_%.v,$(GLS_CELLS))" -a -f $(lastword $(GLS_CELLS)) \
+	@test -n "$(GLS_RVT_CELLS)" -a -f $(lastword $(GLS_CELLS)) \
 	  || { echo "FLOW_HOME=$(FLOW_HOME): no RVT cell models in platforms/asap7/verilog/stdcell"; exit 1; }
 	@test -f $(GLS_NETLIST) || $(MAKE) --no-print-directory synth-lse_noc_small || test -f $(GLS_NETLIST)
 
