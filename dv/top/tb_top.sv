@@ -276,9 +276,12 @@ module tb;
   end
 
   // I/O BRIDGE REQUESTS
-  // Each bridge's channels to its crosspoint, watched inside the top.
+  // Each bridge's channels to its crosspoint, watched inside the top. A
+  // synthesized netlist keeps no hierarchy to watch, so the gate-level build
+  // (LSE_GLS) leaves the watch out and runs no I/O test.
   lse_io_req_monitor io_monitor;
 
+`ifndef LSE_GLS
   for (genvar b = 0; b < IoBridges; b++) begin : g_bridge_watch
     localparam node_id_fields_t Node = node_id_fields_t'(io_bridge_node_id(Build, b));
     localparam int unsigned Xp = int'(Node.y) * mesh_dim(Build) + int'(Node.x);
@@ -297,6 +300,7 @@ module tb;
       end
     end
   end
+`endif
 
   // SNOOPS AT THE CLUSTER PORTS
   always @(posedge clk)
