@@ -12,7 +12,7 @@ GLS_CELLS = $(GLS_RVT_CELLS) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.
 GLS_MACRO_MODELS := $(wildcard rtl/common/fake*.sv)
 GLS_FILES = rtl/common/lse_pkg.sv rtl/common/lse_secded_pkg.sv $(GLS_MACRO_MODELS) \
   $(GLS_CELLS) $(GLS_NETLIST)
-GLS_FLAGS := $(SIM_FLAGS) -nospecify
+GLS_FLAGS := $(SIM_FLAGS) -nospecify +define+LSE_GLS
 
 .PHONY: gls gls-xstart gls-netlist
 
