@@ -104,6 +104,11 @@ coverage:
 # LINT
 LINT_WAIVERS := rtl/lint/waivers.vlt $(filter-out rtl/lint/waivers.vlt,$(wildcard rtl/*/*.vlt))
 
+# Verilator lints after its whole pipeline. The dataflow optimizer took about
+# a quarter of that time and reports nothing, so it is off. A loop between bits
+# of one signal that it would have taken apart is then reported as UNOPTFLAT.
+LINT_VERILATOR := verilator --lint-only -Wall -fno-dfg
+
 LINT_VERILATOR_TOPS := $(TOPS)
 LINT_SLANG_TOPS := $(TOPS)
 
@@ -116,7 +121,7 @@ lint-verilator: $(addprefix lint-verilator-,$(LINT_VERILATOR_TOPS))
 
 lint-verilator-%:
 	@echo "lint $* (verilator)"
-	@verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$*.f --top-module $*
+	@$(LINT_VERILATOR) $(LINT_WAIVERS) -f rtl/$*.f --top-module $*
 
 lint-slang: $(addprefix lint-slang-,$(LINT_SLANG_TOPS))
 	@echo "lint-slang: $(words $(LINT_SLANG_TOPS)) passed, 0 failed"
@@ -154,7 +159,7 @@ BUILD_CHECK_WAIVERS ?=
 
 build-check:
 	@slang -q --top lse_noc_small -f $(BUILD_CHECK_FILES)
-	@verilator --lint-only -Wall $(LINT_WAIVERS) $(BUILD_CHECK_WAIVERS) -f $(BUILD_CHECK_FILES) \
+	@$(LINT_VERILATOR) $(LINT_WAIVERS) $(BUILD_CHECK_WAIVERS) -f $(BUILD_CHECK_FILES) \
 	  --top-module lse_noc_small
 
 MUTANT_JOBS ?= $(CI_JOBS)
