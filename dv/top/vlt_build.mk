@@ -9,7 +9,7 @@
 # GROUP_BYTES instead, the fast ones and the slow ones apart, as Verilator's
 # own concatenated builds do. The class lists are read before Vtb.mk and set
 # with override, so that Vtb.mk adds nothing to them.
-GROUP_BYTES := 8000000
+GROUP_BYTES := 32000000
 class_list = $(shell sed -n '/^$(1) +=/,/^$$/{/^VM_/d;s/\\//;p}' Vtb_classes.mk)
 
 # $(call grouped,CLASSES): GROUP:CLASS for each class, filled in list order
