@@ -348,6 +348,18 @@ small build on one. The area includes the macros.
      - 16.6
      - 9.0
      - pass
+   * - ``lse_cluster_port_small``
+     - ``52186d6``
+     - 82,489
+     - 12,602
+     - 19,215
+     - 0
+     - 343.4
+     - 86
+     - 818.4
+     - 18.1
+     - 9.8
+     - pass
    * - ``lse_cluster_port_large``
      - ``5ffa96a``
      - 83,582
@@ -444,6 +456,18 @@ small build on one. The area includes the macros.
      - 10.3
      - 6.2
      - pass (setup under 150 ps)
+   * - ``lse_hn_slice_small``
+     - ``52186d6``
+     - 331,205
+     - 360,300
+     - 67,221
+     - 162
+     - 146.9
+     - 6
+     - 739.8
+     - 10.3
+     - 3.0
+     - pass (setup under 150 ps)
    * - ``lse_hn_atomic``
      - ``d633743``
      - 15,179
@@ -504,8 +528,28 @@ small build on one. The area includes the macros.
      - 15.4
      - -10.2
      - fail (setup, hold)
+   * - ``lse_noc_small``
+     - ``52186d6``
+     - 1,737,719
+     - 890,431
+     - 380,018
+     - 391
+     - 91.3
+     - 18
+     - 699.7
+     - 16.6
+     - -10.2
+     - fail (hold; setup under 150 ps)
 
-Setup misses 150 ps in these places:
+The RTL of ``52186d6`` is that of this tree. On it the whole small build
+misses 150 ps by 58.7 ps, from the maintenance entry's valid flag in the
+tracker of the slice at port 1 of crosspoint 0
+(``u_req_side.u_tracker.valid_q[63]``) into the CAM's next valid flags
+(``u_cam.next_valid_q``), 29 levels, and the small slice alone by 3.1 ps,
+from the retry unit's consume flag into a grant queue count, 42 levels. The
+rows of earlier trees below explain how these paths moved.
+
+Setup misses 150 ps in these places on earlier trees:
 
 - ``lse_hn_slice_small`` at ``b22fc89`` (69.3 ps), from the maintenance
   entry's valid flag (``u_req_side.u_tracker.valid_q[63]``) through the
@@ -781,37 +825,37 @@ area and slacks as in their earlier layouts.
      - equivalent
    * - ``lse_cluster_port_small``
      - full
-     - ``93d99c4``
-     - 93,700
-     - 13,496.4
-     - 1,087.2
-     - 1,680.7
-     - 11.0
-     - 11.2
+     - ``2d2d2e4``
+     - 93,684
+     - 13,360.3
+     - 1,140.2
+     - 1,659.8
+     - 7.7
+     - 5.9
      - 0
      - 0
      - equivalent
    * - ``lse_hn_slice_reduced``
      - reduced
-     - ``5d2ba7d``
-     - 285,898
-     - 143,926.0
-     - 699.0
-     - 1,450.4
-     - 28.9
-     - 11.8
+     - ``f6d3cf4``
+     - 280,942
+     - 143,962.0
+     - 739.9
+     - 1,462.2
+     - 45.5
+     - 13.8
      - 0
      - 0
      - not proved (see below)
    * - ``lse_mem_port``
      - full
-     - ``93d99c4``
-     - 80,642
-     - 12,920.2
-     - 984.1
-     - 1,566.4
-     - 6.6
-     - 11.1
+     - ``a59e9eb``
+     - 82,528
+     - 13,221.7
+     - 1,007.7
+     - 1,582.9
+     - 13.9
+     - 14.0
      - 0
      - 0
      - equivalent
@@ -854,10 +898,13 @@ area and slacks as in their earlier layouts.
 
 The cells are the flow's count of standard cells in the routed design, and
 the area is that of the cells and macros. Slack is the worst over every path
-group, ports included. The slice's row was laid out before the macro pins
-were moved off the tracks, and its check ran without the synthesis stages.
+group, ports included. The RTL of the cluster port at ``2d2d2e4``, of the
+memory port at ``a59e9eb`` and of the slice at ``f6d3cf4`` is that of this
+tree. The other blocks' RTL has not changed since ``93d99c4``.
 
 The run times below are wall times on two threads of a machine shared with
+other runs, except those of the cluster port, memory port and slice, which
+ran with ``make pnr PNR_THREADS=4`` on a machine of eight cores shared with
 other runs. Layout is the flow from floorplan to the finished design, and its
 memory is the peak of the flow. Hold repair runs after the clock tree and
 again after global routing, and the table gives the buffers of each.
@@ -884,17 +931,17 @@ again after global routing, and the table gives the buffers of each.
      - 113
      - 105, 1,600
    * - ``lse_cluster_port_small``
-     - 53
-     - 609
-     - 1.6
-     - 256
-     - 5, 869
+     - 13
+     - 125
+     - 1.5
+     - 38
+     - 72, 1,015
    * - ``lse_mem_port``
-     - 32
-     - 471
+     - 8
+     - 110
      - 1.3
-     - 121
-     - 1,551, 904
+     - 16
+     - 1,298, 814
    * - ``lse_io_bridge_small``
      - 71
      - 844
@@ -914,7 +961,8 @@ again after global routing, and the table gives the buffers of each.
      - 17
      - 56, 86
 
-The slice at ``5d2ba7d`` took 7,032 s and 4.1 GB, with 1,007 hold buffers.
+The slice at ``f6d3cf4`` took 34 s of synthesis and 406 s of layout in
+4.0 GB, with 727 and 860 hold buffers, and its equivalence check 1,511 s.
 An earlier run of the middle crosspoint, with a virtual port clock, missed
 port hold by 82.9 ps at the slow corner and 203.3 ps at the fast one after
 over 20,000 hold buffers.
@@ -939,19 +987,17 @@ cells, not laid out). The slice therefore needs a check unit by unit, and a
 layout whose routed netlist keeps the slice's units as modules, which the
 flow does not yet give.
 
-Not laid out again:
-
-- ``lse_hn_slice_reduced``, because its RTL was still being changed while
-  these runs were made. Its row is that of ``5d2ba7d``, its RTL has changed
-  since, and its routed netlist is not proved.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-The synthesized small build (``make synth-lse_noc_small``, 1,677,242 cells
-and 391 macros) runs in the simulator with the platform's RVT cell models,
+The synthesized small build (``make synth-lse_noc_small`` at ``52186d6``,
+1,737,719 cells and 391 macros) runs in the simulator with the platform's RVT cell models,
 timing off, and the project's models of the macros. Every flop starts
 unknown, because the simulator is four-state and the cell models set none.
+The netlist keeps no hierarchy, so the testbench's watch of the I/O bridges'
+crosspoint channels is left out of the gate-level build (``LSE_GLS``), and
+no I/O test runs there.
 
 .. list-table::
    :header-rows: 1
@@ -967,15 +1013,13 @@ unknown, because the simulator is four-state and the cell models set none.
      - ``make gls-xstart``
    * - ``coherent`` (576 reads, writes and evictions from every cluster,
        checked by the reference model)
-     - fail: stopped by its 3,600 s time-out after 10.8 minutes of CPU on a
-       loaded machine, with no summary line; its last message was
-       ``noc_ready`` 517 cycles after the release
+     - not run on this netlist. On an earlier netlist it was stopped by its
+       3,600 s time-out after 10.8 minutes of CPU on a loaded machine, with
+       no summary line
      - ``make gls GLS_TEST=coherent``
    * - ``sharing`` (ownership passed around all four clusters, checked by
        the reference model)
-     - pass: 312 requests to 24 lines passed around the four clusters, 168
-       reads and 192 snoops, 11,853 checks passed and none failed, in
-       1,062 s and 3.8 GB
+     - pass: 12,141 checks passed and none failed, in 116 s and 4.4 GB
      - ``make gls``
 
 
