@@ -983,7 +983,10 @@ stopped unfinished, and that of the memory port took 9 minutes.
 The routed slice is not proved. The checker refuses the slice's stages as
 too large, and without them it found no answer within its 1,800 s budget,
 at 1.6 GB, even for the synthesized netlist at the reduced sizes (213,169
-cells, not laid out). The slice therefore needs a check unit by unit, and a
+cells, not laid out). The routed slice of ``f6d3cf4`` gave no answer either,
+once as ``make pnr`` runs the check and once with the reset named in the job
+(``rst_n`` low for one cycle, as the unit checks have it), when it found no
+relation for 5,127 registers before its budget ran out. The slice therefore needs a check unit by unit, and a
 layout whose routed netlist keeps the slice's units as modules, which the
 flow does not yet give.
 
