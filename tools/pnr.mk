@@ -51,8 +51,8 @@ pnr: platform-check
 define pnr_block
 .PHONY: pnr-$(1) pnr-report-$(1) synth-pnr-$(1) equiv-pnr-$(1)
 
-# The synthesis script alone, without the unit summary, which fails on the
-# synthesis hold misses that layout repairs.
+# The synthesis script alone, without the hold repair and the unit summary
+# of make synth: layout repairs hold after its clock tree.
 synth-pnr-$(1): platform-check
 	@rm -rf $$(call pnr_syn,$(1)) $$(PNR_DIR)/summary_$(1).txt $$(PNR_DIR)/time_$(1).txt \
 	  $$(PNR_DIR)/time_synth_$(1).txt $$(PNR_DIR)/equiv_$(1)

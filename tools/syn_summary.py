@@ -36,6 +36,12 @@ def results(folder):
     return values
 
 
+def run_time(path):
+    """Seconds and peak KB of a /usr/bin/time file, None if the run left none."""
+    match = re.search(r"^(\d+(?:\.\d+)?) s (\d+) KB$", read(path), re.M)
+    return (float(match.group(1)), int(match.group(2))) if match else None
+
+
 def worst_path(folder):
     """Start, end and cell count of the first path of setup.rpt."""
     text = read(folder / "setup.rpt")
@@ -74,6 +80,17 @@ def group_slack(path):
     return f"{min(slacks):.1f}" if slacks else None
 
 
+def hold_buffers(folder):
+    """Delay cells that the hold repair put in (RSZ-0032), 0 if nothing missed (RSZ-0033)."""
+    log = read(folder / "sta.log")
+    inserted = re.search(r"RSZ-0032\] Inserted (\d+) hold buffers", log)
+    if inserted:
+        return inserted.group(1)
+    if "RSZ-0033] No hold violations found" in log:
+        return "0"
+    return None
+
+
 def macros(folder, netlist):
     """RAM macro instances by cell, and black-box RAM wrappers by shape (words x width)."""
     shapes = {}
@@ -98,6 +115,9 @@ def summary(folder, unit, top, status):
     start, end, levels = worst_path(folder)
     hold_wc = group_slack(folder / "sta_hold_wc.rpt")
     hold_bc = group_slack(folder / "sta_hold_bc.rpt")
+    hold_wc_synth = group_slack(folder / "sta_hold_wc_synth.rpt")
+    hold_bc_synth = group_slack(folder / "sta_hold_bc_synth.rpt")
+    buffers = hold_buffers(folder)
     setup_ideal = group_slack(folder / "sta_setup_wc.rpt")
     setup = values.get("worst slack")
     if setup not in (None, "none"):
@@ -109,9 +129,13 @@ def summary(folder, unit, top, status):
     problems = []
     if status != "0":
         problems.append(f"a step ended with status {status}")
+    if buffers is None:
+        problems.append("no result of the hold repair")
+    # Setup is timed again after the repair, which may slow a path it pads.
     checks = (
         ("setup", setup),
         ("setup estimate", setup_estimate),
+        ("setup after hold repair", setup_ideal),
         ("hold wc", hold_wc),
         ("hold bc", hold_bc),
     )
@@ -139,6 +163,9 @@ def summary(folder, unit, top, status):
         f"setup_estimate_start {estimate_start or '-'}",
         f"setup_estimate_end {estimate_end or '-'}",
         f"setup_slack_ideal_wires_ps {setup_ideal or '-'}",
+        f"hold_slack_wc_synth_ps {hold_wc_synth or '-'}",
+        f"hold_slack_bc_synth_ps {hold_bc_synth or '-'}",
+        f"hold_buffers {buffers or '-'}",
         f"hold_slack_wc_ps {hold_wc or '-'}",
         f"hold_slack_bc_ps {hold_bc or '-'}",
         f"runtime_s {sum(float(s) for s, _ in attempts):.1f}" if attempts else "runtime_s -",
@@ -197,6 +224,8 @@ def large(folder, unit, top_name, status):
     peak_kb = 0
     box_runs_s = 0.0
     timer = {"setup": [], "hold wc": [], "hold bc": []}
+    hold_buffer_count = 0
+    hold_bc_synth = []
     for name, part in [("top", folder / "top")] + [(box, folder / "boxes" / box) for box in boxes]:
         values = results(part)
         missing = [key for key in totals if key not in values]
@@ -216,10 +245,10 @@ def large(folder, unit, top_name, status):
                 estimates.append((float(slack), name))
             module = name.split("__")[0]
             macro_count += sum(macros(part, part / f"{module}.v").values())
-        runtime = read(part / "time.txt").split()
-        if len(runtime) >= 3:
-            box_runs_s += float(runtime[0])
-            peak_kb = max(peak_kb, int(runtime[2]))
+        runtime = run_time(part / "time.txt")
+        if runtime:
+            box_runs_s += runtime[0]
+            peak_kb = max(peak_kb, runtime[1])
         else:
             problems.append(f"{name}: no run time")
         if name != "top":
@@ -230,13 +259,21 @@ def large(folder, unit, top_name, status):
                     problems.append(f"{name}: no {key} slack of the timer")
                 else:
                     timer[key].append((float(slack), name))
-            box_time = read(part / "sta_time.txt").split()
-            if len(box_time) >= 3:
-                box_runs_s += float(box_time[0])
-                peak_kb = max(peak_kb, int(box_time[2]))
-    sta_time = read(folder / "sta_time.txt").split()
-    if len(sta_time) >= 3:
-        peak_kb = max(peak_kb, int(sta_time[2]))
+            buffers = hold_buffers(part)
+            if buffers is None:
+                problems.append(f"{name}: no result of the hold repair")
+            else:
+                hold_buffer_count += int(buffers)
+            slack = group_slack(part / "sta_hold_bc_synth.rpt")
+            if slack is not None:
+                hold_bc_synth.append((float(slack), name))
+            box_time = run_time(part / "sta_time.txt")
+            if box_time:
+                box_runs_s += box_time[0]
+                peak_kb = max(peak_kb, box_time[1])
+    sta_time = run_time(folder / "sta_time.txt")
+    if sta_time:
+        peak_kb = max(peak_kb, sta_time[1])
 
     # the top with its boxes as models, then the inside of every box
     for key, report in (("setup", "sta_setup_wc.rpt"), ("hold wc", "sta_hold_wc.rpt"),
@@ -284,12 +321,14 @@ def large(folder, unit, top_name, status):
         f"setup_ideal_wires_worst {worst['setup'][1] if worst['setup'] else '-'}",
         f"hold_slack_wc_ps {hold_wc or '-'}",
         f"hold_wc_worst {worst['hold wc'][1] if worst['hold wc'] else '-'}",
+        f"hold_slack_bc_synth_ps {min(hold_bc_synth)[0]:.1f}" if hold_bc_synth else "hold_slack_bc_synth_ps -",
+        f"hold_buffers {hold_buffer_count}",
         f"hold_slack_bc_ps {hold_bc or '-'}",
         f"hold_bc_worst {worst['hold bc'][1] if worst['hold bc'] else '-'}",
         f"runtime_s {wall[0] if wall else '-'}",
         f"run_time_sum_s {box_runs_s:.0f}",
         f"peak_memory_kb {peak_kb}",
-        f"top_timing_memory_kb {sta_time[2] if len(sta_time) >= 3 else '-'}",
+        f"top_timing_memory_kb {sta_time[1] if sta_time else '-'}",
     ]
     (folder / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join("  " + line for line in lines))

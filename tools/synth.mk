@@ -15,9 +15,10 @@ EQCHECK := eqcheck
   sta-large
 
 # ONE UNIT
-# The netlist is timed again by laypnr at both corners for hold, which
-# synthesis does not time. The summary is written whatever the outcome, and the
-# target fails on a negative slack or a step that did not run.
+# laypnr repairs the netlist for hold, which synthesis does not time, and
+# times it at both corners (hold_repair.tcl). The summary is written whatever
+# the outcome, and the target fails on a negative slack or a step that did not
+# run.
 # On a shared machine the kernel may kill the largest run for memory. A run
 # killed so is started again, at most SYN_RETRIES times, and every attempt's
 # time is kept. This gatesyn build has no checkpoints, so each attempt starts
@@ -50,6 +51,7 @@ synth-$(1): platform-check
 	if [ $$$$status -eq 0 ]; then \
 	  STA_WC_LIBS="$$(ASAP7_WC_LIBS) $$(ASAP7_MACRO_LIBS)" \
 	  STA_BC_LIBS="$$(ASAP7_BC_LIBS) $$(ASAP7_MACRO_LIBS)" \
+	  STA_LEFS="$$(ASAP7_LEFS) $$(ASAP7_MACRO_LEFS)" STA_DONT_USE="$$(ASAP7_DONT_USE)" \
 	  STA_NETLISTS=$(SYN_DIR)/$(1)/$($(1)_TOP).v STA_TOP=$($(1)_TOP) \
 	  STA_SDC=$(SYN_SDC) STA_OUT=$(SYN_DIR)/$(1) \
 	  $(LAYPNR) -exit tools/netlist_sta.tcl > $(SYN_DIR)/$(1)/sta.log 2>&1 || status=$$$$?; \
@@ -116,12 +118,14 @@ grep -q '^module $(1)(' $(LARGE_DIR)/boxes/$(1)/$(1).v.part; \
 mv $(LARGE_DIR)/boxes/$(1)/$(1).v.part $(LARGE_DIR)/boxes/$(1)/$(1).v
 endef
 
-# $(call large_box_sta,BOX): hold and ideal-wire setup of one box at both
-# corners, and its timing models for the top
+# $(call large_box_sta,BOX): hold repair of one box, its hold and ideal-wire
+# setup at both corners, and its timing models for the top. The boxes are
+# joined into the large build's netlist after their repair.
 define large_box_sta
 echo "time $(1)"; \
 STA_WC_LIBS="$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)" \
 STA_BC_LIBS="$(ASAP7_BC_LIBS) $(ASAP7_MACRO_LIBS)" \
+STA_LEFS="$(ASAP7_LEFS) $(ASAP7_MACRO_LEFS)" STA_DONT_USE="$(ASAP7_DONT_USE)" \
 STA_NETLISTS=$(LARGE_DIR)/boxes/$(1)/$(1).v STA_TOP=$(1) STA_SDC=$(SYN_SDC) \
 STA_OUT=$(LARGE_DIR)/boxes/$(1) STA_MODEL_CELL=$(1) \
 /usr/bin/time -f "%e s %M KB" -o $(LARGE_DIR)/boxes/$(1)/sta_time.txt \
@@ -159,9 +163,11 @@ synth-$(SYN_LARGE): platform-check
 	  $(MAKE) --no-print-directory -k -j $(SYN_LARGE_JOBS) large-boxes || status=1; \
 	fi; \
 	if [ $$status -eq 0 ]; then \
+	  $(MAKE) --no-print-directory -k -j $(SYN_LARGE_JOBS) large-models || status=1; \
+	fi; \
+	if [ $$status -eq 0 ]; then \
 	  cat $(LARGE_DIR)/top/$($(SYN_LARGE)_TOP).v \
 	    $$(sed 's|.*|$(LARGE_DIR)/boxes/&/&.v|' $(LARGE_DIR)/boxes.txt) > $(LARGE_DIR)/$(SYN_LARGE).v; \
-	  $(MAKE) --no-print-directory -k -j $(SYN_LARGE_JOBS) large-models || status=1; \
 	fi; \
 	if [ $$status -eq 0 ]; then \
 	  echo "time $(SYN_LARGE) with every box as its own model"; \
