@@ -14,6 +14,8 @@ FIELDS = [
     ("setup_slack_ps", "setup"),
     ("setup_levels", "levels"),
     ("setup_estimate_ps", "estimate"),
+    ("hold_slack_bc_synth_ps", "hold bc synth"),
+    ("hold_buffers", "hold buffers"),
     ("hold_slack_wc_ps", "hold wc"),
     ("hold_slack_bc_ps", "hold bc"),
     ("runtime_s", "time s"),
