@@ -24,9 +24,9 @@ Targets
      - output
    * - ``make synth``
      - synthesizes every unit of the table below, the small build and the
-       large build, times each netlist again for hold at both corners,
-       writes a summary per unit and prints the table; fails on a negative
-       slack or a step that did not finish
+       large build, repairs each netlist for hold and times it at both
+       corners, writes a summary per unit and prints the table; fails on a
+       negative slack or a step that did not finish
      - ``build/syn/<unit>/``, ``build/syn/table.txt``
    * - ``make synth-<unit>``
      - the same for one unit
@@ -274,34 +274,28 @@ Results
 ~~~~~~~
 
 Setup is the worst slack of the synthesized netlist at the slow corner with
-an ideal clock and wires by fan-out, which is the synthesis wire model,
-before any repair. The estimate is the synthesis tool's own estimate of the
-layout, with wires, clock tree and port buffers. Ideal wires is the same
-netlist timed again by the router's timer without wire loads. Hold is timed
-on that netlist with an ideal clock at both corners. A unit passes only if
-setup, estimate and both holds are met. We want 150 ps of setup in every
-unit and in the whole small build, because placement and routing take about
-that much.
+an ideal clock and wires by fan-out, which is the synthesis wire model. The
+estimate is the synthesis tool's own estimate of the layout, with wires,
+clock tree and port buffers. Synthesis times setup only, so the router's
+timer then takes the netlist, times hold at both corners with an ideal
+clock, pads every path that misses hold at either corner with delay cells,
+and writes the netlist again with them (``tools/hold_repair.tcl``). Ideal
+wires is the repaired netlist timed by that timer without wire loads, and
+the hold columns are of the repaired netlist, beside the fast-corner hold
+before the repair. Cells, area and setup are of the netlist before the
+repair. A unit passes only if setup, estimate, ideal wires and both holds
+are met. We want 150 ps of setup in every unit and in the whole small
+build, because placement and routing take about that much. The area
+includes the macros.
 
-Each row names the commit of the RTL it was synthesized from, every unit
-alone with ``make synth-<unit>`` on a machine shared with other runs. The
-rows at ``d633743`` and ``c98465a`` ran on one thread, and those at
-``5ffa96a`` on two. The RTL of the crosspoints, the I/O home and the atomic
-ALU is the same at ``d633743`` and ``5ffa96a``, and that of the I/O bridge
-is the same at ``c98465a`` and ``5ffa96a``. The cluster port and the memory
-port were split into submodules after ``c98465a`` with their behaviour
-kept, and their netlists at ``5ffa96a`` have the same figures as before.
-The misc node now poisons the data it returns for an atomic at an unmapped
-address. The slice rows at ``bf3d4c9`` came out with the same figures on
-the unchanged RTL of ``93d99c4``, the large slice on two threads and the
-small one on one. At ``b22fc89`` the slices ran on two threads and the
-small build on one. The area includes the macros.
+Every row comes from one ``make synth`` run of commit ``8b9e1b0``, whose RTL
+is unchanged since ``52186d6``, with four threads on a machine of eight
+cores shared with other runs.
 
 .. list-table::
    :header-rows: 1
 
    * - unit (``make synth-<unit>``)
-     - RTL
      - cells
      - area (um2)
      - flops
@@ -309,11 +303,12 @@ small build on one. The area includes the macros.
      - setup (ps)
      - estimate (ps)
      - ideal wires (ps)
+     - hold fast before repair (ps)
+     - hold buffers
      - hold slow (ps)
      - hold fast (ps)
      - result
    * - ``lse_xp_corner``
-     - ``d633743``
      - 118,591
      - 17,229
      - 27,339
@@ -321,11 +316,12 @@ small build on one. The area includes the macros.
      - 646.5
      - 201
      - 1,208.0
+     - 8.4
+     - 0
      - 17.7
      - 8.4
      - pass
    * - ``lse_xp_middle``
-     - ``d633743``
      - 94,510
      - 13,863
      - 22,214
@@ -333,23 +329,12 @@ small build on one. The area includes the macros.
      - 833.7
      - 320
      - 1,220.4
+     - 8.4
+     - 0
      - 17.7
      - 8.4
      - pass
    * - ``lse_cluster_port_small``
-     - ``5ffa96a``
-     - 83,570
-     - 12,772
-     - 19,352
-     - 0
-     - 196.2
-     - 57
-     - 809.5
-     - 16.6
-     - 9.0
-     - pass
-   * - ``lse_cluster_port_small``
-     - ``52186d6``
      - 82,489
      - 12,602
      - 19,215
@@ -357,35 +342,38 @@ small build on one. The area includes the macros.
      - 343.4
      - 86
      - 818.4
+     - 9.8
+     - 0
      - 18.1
      - 9.8
      - pass
    * - ``lse_cluster_port_large``
-     - ``5ffa96a``
-     - 83,582
-     - 12,775
-     - 19,352
+     - 85,643
+     - 13,132
+     - 19,914
      - 0
-     - 260.7
-     - 57
-     - 833.7
-     - 17.2
+     - 295.6
+     - 112
+     - 773.6
+     - 9.0
+     - 0
+     - 17.0
      - 9.0
      - pass
    * - ``lse_mem_port``
-     - ``5ffa96a``
-     - 68,838
-     - 12,003
-     - 16,438
+     - 72,080
+     - 12,320
+     - 17,012
      - 12
-     - 502.5
-     - 400
-     - 912.1
-     - 19.4
+     - 376.4
+     - 270
+     - 922.6
      - -10.2
-     - fail (hold)
+     - 862
+     - 12.1
+     - 8.4
+     - pass
    * - ``lse_misc_node_small``
-     - ``5ffa96a``
      - 6,757
      - 1,006
      - 1,523
@@ -393,11 +381,12 @@ small build on one. The area includes the macros.
      - 205.0
      - 297
      - 784.9
+     - 8.9
+     - 0
      - 10.3
      - 8.9
      - pass
    * - ``lse_misc_node_large``
-     - ``5ffa96a``
      - 8,815
      - 1,346
      - 1,993
@@ -405,59 +394,12 @@ small build on one. The area includes the macros.
      - 63.1
      - 99
      - 528.2
+     - 10.6
+     - 0
      - 10.3
      - 10.6
      - pass (setup under 150 ps)
    * - ``lse_hn_slice_small``
-     - ``bf3d4c9``
-     - 328,538
-     - 360,217
-     - 67,388
-     - 162
-     - 150.7
-     - 7
-     - 714.9
-     - 10.3
-     - 5.4
-     - pass
-   * - ``lse_hn_slice_large``
-     - ``bf3d4c9``
-     - 407,067
-     - 612,805
-     - 83,710
-     - 198
-     - -48.5
-     - 54
-     - 652.7
-     - 10.3
-     - 5.9
-     - fail (setup)
-   * - ``lse_hn_slice_small``
-     - ``b22fc89``
-     - 327,861
-     - 360,209
-     - 67,388
-     - 162
-     - 69.3
-     - 89
-     - 719.2
-     - 10.3
-     - 4.3
-     - pass (setup under 150 ps)
-   * - ``lse_hn_slice_large``
-     - ``b22fc89``
-     - 408,206
-     - 612,884
-     - 83,710
-     - 198
-     - 134.7
-     - 34
-     - 638.6
-     - 10.3
-     - 6.2
-     - pass (setup under 150 ps)
-   * - ``lse_hn_slice_small``
-     - ``52186d6``
      - 331,205
      - 360,300
      - 67,221
@@ -465,11 +407,25 @@ small build on one. The area includes the macros.
      - 146.9
      - 6
      - 739.8
+     - 3.0
+     - 0
      - 10.3
      - 3.0
      - pass (setup under 150 ps)
+   * - ``lse_hn_slice_large``
+     - 409,429
+     - 612,973
+     - 83,478
+     - 198
+     - 189.5
+     - 0
+     - 579.7
+     - 4.4
+     - 0
+     - 10.3
+     - 4.4
+     - pass
    * - ``lse_hn_atomic``
-     - ``d633743``
      - 15,179
      - 2,191
      - 3,788
@@ -477,11 +433,12 @@ small build on one. The area includes the macros.
      - 916.7
      - 790
      - 1,117.9
+     - 8.4
+     - 0
      - 38.9
      - 8.4
      - pass
    * - ``lse_io_bridge_small``
-     - ``c98465a``
      - 137,741
      - 21,651
      - 26,004
@@ -489,11 +446,12 @@ small build on one. The area includes the macros.
      - 590.8
      - 242
      - 1,118.1
-     - 10.3
      - -7.2
-     - fail (hold)
+     - 398
+     - 10.3
+     - 1.1
+     - pass
    * - ``lse_io_bridge_large``
-     - ``c98465a``
      - 137,891
      - 21,760
      - 26,302
@@ -501,11 +459,12 @@ small build on one. The area includes the macros.
      - 483.7
      - 160
      - 1,046.9
-     - 10.3
      - -7.2
-     - fail (hold)
+     - 419
+     - 10.3
+     - 1.0
+     - pass
    * - ``lse_io_home``
-     - ``d633743``
      - 34,749
      - 5,436
      - 6,468
@@ -513,23 +472,12 @@ small build on one. The area includes the macros.
      - 213.7
      - 200
      - 873.8
-     - 22.9
      - -1.6
-     - fail (hold)
+     - 64
+     - 22.9
+     - 1.2
+     - pass
    * - ``lse_noc_small``
-     - ``b22fc89``
-     - 1,742,682
-     - 890,827
-     - 379,889
-     - 391
-     - -32.4
-     - 19
-     - 667.7
-     - 15.4
-     - -10.2
-     - fail (setup, hold)
-   * - ``lse_noc_small``
-     - ``52186d6``
      - 1,737,719
      - 890,431
      - 380,018
@@ -537,86 +485,50 @@ small build on one. The area includes the macros.
      - 91.3
      - 18
      - 699.7
-     - 16.6
      - -10.2
-     - fail (hold; setup under 150 ps)
+     - 5,194
+     - 16.6
+     - 8.2
+     - pass (setup under 150 ps)
 
-The RTL of ``52186d6`` is that of this tree. On it the whole small build
-misses 150 ps by 58.7 ps, from the maintenance entry's valid flag in the
-tracker of the slice at port 1 of crosspoint 0
-(``u_req_side.u_tracker.valid_q[63]``) into the CAM's next valid flags
-(``u_cam.next_valid_q``), 29 levels, and the small slice alone by 3.1 ps,
-from the retry unit's consume flag into a grant queue count, 42 levels. The
-rows of earlier trees below explain how these paths moved.
+The worst misses of the hold before the repair lie on the write pins of
+the register file macros, which a flop drives through one inverter: the
+platform gives each macro one timing view, with a hold time of 50 ps at
+every corner. The repaired netlists of the memory port and the I/O home were
+proved equal to their RTL (``make equiv-unit-lse_mem_port``, ``make
+equiv-unit-lse_io_home``). That of the small I/O bridge was not: the check
+left the same three compare points undecided when its 1,800 s budget ran
+out, on the repaired netlist and on the netlist before the repair alike
+(``make equiv-unit-lse_io_bridge_small``, the latter with ``EQ_NETLIST``).
+The other units' repaired netlists were not checked. Layout repairs hold again after its clock tree,
+from a netlist synthesized without this repair.
 
-Setup misses 150 ps in these places on earlier trees:
+Setup misses 150 ps in these places:
 
-- ``lse_hn_slice_small`` at ``b22fc89`` (69.3 ps), from the maintenance
-  entry's valid flag (``u_req_side.u_tracker.valid_q[63]``) through the
-  maintenance allocation and the CAM's allocation compare into the victim
-  check result (``u_req_side.u_pipe.u_decide.u_wb.vres_busy_q``), 30
-  levels. Six ends lie under 150 ps, the others in the retry unit's owed
-  count (111.3 ps) and in the decision's action from the issue stage
-  (129.8 ps).
-- ``lse_hn_slice_large`` at ``b22fc89`` (134.7 ps), from the retry unit's
-  consume flag (``u_req_side.u_tracker.u_retry.consume_q``) into a grant
-  queue count, 40 levels, the only three ends under 150 ps. The tracker's
-  pass requests meet by 200.1 ps, from the victim check result.
-- ``lse_hn_slice_large`` at ``bf3d4c9`` (-48.5 ps), from the QoS class of
-  the REQ queue head (``u_channels.u_req_queue.head_q``) through the class
-  admission and the allocation's valid flag into the CAM, where the
-  maintenance entry's end of a reservation gated the reservation hit, and
-  from there through the block decision into a tracker pass request
-  (``u_req_side.u_tracker.pass_req_q``), 31 levels. The small slice of the
-  same RTL met by 150.7 ps, with its worst path from the tag sweep's done
-  flag into the same pass requests. The CAM change (Paths reworked in the
-  RTL) removed the path. Its first form (``3848180``), which found the
-  maintenance entry by comparing the allocated entry, gave 104.7 ps in the
-  large slice, from the DAT queue head into the snoop engine's victim wait
-  flags, and -76.7 ps in the small one, from the issue stage into the data
-  side's read line, which met by 226.1 ps on the RTL before.
+- ``lse_noc_small`` (91.3 ps), from the maintenance entry's valid flag in
+  the tracker of the slice at port 1 of crosspoint 0
+  (``u_req_side.u_tracker.valid_q[63]``) into the CAM's next valid flags
+  (``u_cam.next_valid_q``), 29 levels.
+- ``lse_hn_slice_small`` (146.9 ps), from the retry unit's consume flag
+  (``u_req_side.u_tracker.u_retry.consume_q``) into a grant queue count, 42
+  levels.
 - ``lse_misc_node_large`` (63.1 ps), from the DVM table's send flags
   (``u_dvm.to_send_q``) through a priority chain over the clusters into the
-  egress SNP register (``u_egress.snp_q``) and back into the send flags.
-  Ten ends lie under 150 ps, all from these flags. At ``c98465a`` the node
-  met by 167.5 ps, and the DVM table and the egress have changed only in
-  their comments since.
-- ``lse_noc_small`` at ``b22fc89`` (-32.4 ps), in the retry unit of the
-  slice at port 1 of crosspoint 0, from its consume flag
-  (``u_req_side.u_tracker.u_retry.consume_q``) into the storage of a grant
-  queue, 43 levels. Twelve ends miss, all on this path. All 200 ends of the
-  report lie under 150 ps, at most 95.1 ps: 18 in that retry unit and 182
-  in the request tables of the cluster ports, from the read pointer of
-  their RSP buffer (``u_buffers.u_xp_rsp_fifo.rd_ptr_q``, 6.1 ps to
-  95.1 ps) or from the grant table's proxy slots
-  (``u_upstream.u_grant_table.proxy_slot_q``, 16.9 ps to 63.6 ps). No
-  tracker pass request is among them. The estimate's latest path runs in
-  the slice at port 1 of crosspoint 3, from the maintenance entry's valid
-  flag into the victim check result, and meets by 19 ps. At ``5ffa96a`` the
-  build met by 18.4 ps on the same retry path, and at ``5d25141``, the RTL
-  of ``3848180`` with comments changed, it missed by 90.1 ps in the grant
-  table of a cluster port, from its REQ buffer's read pointer.
+  egress SNP register (``u_egress.snp_q``).
 
-The whole small build at ``d633743``, before the change to the I/O bridge's
-splitter (Paths reworked in the RTL), missed setup by 3.0 ps in the grant
-table of a cluster port, from its REQ buffer's read pointer. That path meets
-by 196.2 ps in the cluster port alone.
-
-Hold at the fast corner misses by up to 10.2 ps on the write pins of the
-register file macros in the memory port, the I/O bridge and the I/O home,
-which a flop drives through one inverter. In the whole small build the
-worst ends are the write data pins of the memory port's read data RAM, at
--10.2 ps. The platform gives each macro one timing view, with a hold time of
-50 ps at every corner. Layout's hold repair pads such pins, and no RTL
-change is made for them.
+The large slice alone meets by 189.5 ps, from the maintenance entry's valid
+flag into the tracker's next free entry (``u_tracker.free_idx_q``), 53
+levels. The slices of the large build are synthesized again as boxes of
+``make synth-large`` with their own node IDs and slice index, and there they
+give other figures (Large build).
 
 The synthesis tool builds each unit for the clock and trades all spare time
 for area, aiming at its own estimate of the layout rather than at the wire
 model. The setup figure of a path therefore moves by up to about 200 ps
 between runs of like RTL, and a path that meets in its unit alone can miss
-in the whole small build. The eight slice boxes of the large build at
-``5ffa96a``, which differ only in their node IDs and slice index, gave setups
-from -83.0 ps to 171.3 ps with estimates from 3 ps to 73 ps (Large build).
+in the whole small build or in another box of the same unit. The eight
+slice boxes of the large build, which differ only in their node IDs and
+slice index, gave setups from -37.4 ps to 189.5 ps (Large build).
 
 Paths reworked in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -994,8 +906,9 @@ flow does not yet give.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-The synthesized small build (``make synth-lse_noc_small`` at ``52186d6``,
-1,737,719 cells and 391 macros) runs in the simulator with the platform's RVT cell models,
+The synthesized small build (``make synth-lse_noc_small`` at ``8b9e1b0``,
+1,737,719 cells before the hold repair, 5,194 delay cells from it, and 391
+macros) runs in the simulator with the platform's RVT cell models,
 timing off, and the project's models of the macros. Every flop starts
 unknown, because the simulator is four-state and the cell models set none.
 The netlist keeps no hierarchy, so the testbench's watch of the I/O bridges'
@@ -1022,7 +935,7 @@ no I/O test runs there.
      - ``make gls GLS_TEST=coherent``
    * - ``sharing`` (ownership passed around all four clusters, checked by
        the reference model)
-     - pass: 12,141 checks passed and none failed, in 116 s and 4.4 GB
+     - pass: 12,141 checks passed and none failed, in 111 s and 4.1 GB
      - ``make gls``
 
 
@@ -1041,29 +954,29 @@ after 41 minutes. The small build alone takes 4.7 GB.
   parameters, which gives 50 boxes (16 crosspoints, 16 cluster ports, 8
   slices, 6 memory ports, 2 I/O bridges, the I/O home and the misc node);
 - each box is synthesized alone with its own parameters against the unit
-  constraints, with its RAM macros tiled as in the units, and timed again at
-  both corners;
-- the box netlists and the top are joined into one netlist of the whole
-  build (``build/syn/lse_noc_large/lse_noc_large.v``);
+  constraints, with its RAM macros tiled as in the units, repaired for hold
+  and timed again at both corners;
 - each box is written as a timing model of one cell at each corner from its
-  own netlist, and the top is timed with every box in place, which checks
-  the paths between units at both corners.
+  own netlist;
+- the box netlists and the top are joined into one netlist of the whole
+  build (``build/syn/lse_noc_large/lse_noc_large.v``), and the top is timed
+  with every box in place, which checks the paths between units at both
+  corners.
 
 The whole is not timed flat, because the router's timer took 4.7 GB for the
 1.7 million cells of the small build and would want some 19 GB for the large
 one. Inside a box every path is timed on its own netlist, and between boxes
 every path is timed through the models.
 
-``make synth-large`` ran on commit ``5ffa96a`` with two boxes at a time on
-one thread each, in 6,282 s on a loaded machine. The top and all 50 boxes
-were synthesized in 29 minutes. The timing of each box at both corners and
-the writing of its models took from 40 s (the misc node) to 5 minutes (a
-slice or a crosspoint) a box, and the top was timed with its 50 box models
-in 23 s and 3.1 GB, the largest memory of any step. The target fails,
-because four slices miss setup and the macros of the memory ports and I/O
-bridges miss hold at the fast corner, as in the units alone. Cells, area,
-flops and macros are summed over the boxes and the top, and each slack is
-the worst over the boxes and the top.
+``make synth-large`` ran as part of ``make synth`` on commit ``8b9e1b0``,
+with two boxes at a time on one thread each, in 2,241 s on a machine of
+eight cores shared with other runs; the runs of the boxes and their timing
+add up to 4,367 s. The top was timed with its 50 box models in 19 s and
+3.1 GB, the largest memory of any step. Each box is repaired for hold like
+a unit before its models are written and the netlists are joined. Cells,
+area, flops and macros are summed over the boxes and the top (before the
+hold repair), and each slack is the worst over the boxes and the top. The
+target fails, because slice 3 misses setup.
 
 .. list-table::
    :header-rows: 1
@@ -1071,27 +984,28 @@ the worst over the boxes and the top.
    * - item
      - value
    * - cells
-     - 6,812,329
+     - 6,977,262, and 6,097 delay cells from the hold repair
    * - area (um2)
-     - 5,446,846
+     - 5,467,434
    * - flops
-     - 1,499,910
+     - 1,517,402
    * - macros
      - 1,699
    * - setup
-     - -83.0 ps (slice 3)
+     - -37.4 ps (slice 3)
    * - estimate
-     - 3 ps (slice 4)
+     - 0 ps (slice 0)
    * - ideal wires
      - 528.2 ps (misc node)
    * - hold slow
      - 10.3 ps
    * - hold fast
-     - -10.2 ps (memory ports), -7.2 ps (I/O bridges), -1.6 ps (I/O home)
+     - 1.0 ps (I/O bridge); before the repair -10.2 ps (memory ports),
+       -7.2 ps (I/O bridges), -1.6 ps (I/O home)
    * - setup between units, top with box models
-     - 715.0 ps
+     - 755.2 ps
    * - hold between units, slow and fast
-     - 14.8 ps and 7.7 ps
+     - 15.5 ps and 7.8 ps
 
 .. list-table::
    :header-rows: 1
@@ -1100,51 +1014,55 @@ the worst over the boxes and the top.
      - count
      - setup (ps)
      - estimate (ps)
+     - hold delay cells
    * - slices
      - 8
-     - -83.0 to 171.3
-     - 3 to 73
+     - -37.4 to 189.5
+     - 0 to 80
+     - 0
    * - crosspoints
      - 16
      - 410.2 to 854.8
      - 16 to 529
+     - 0
    * - cluster ports
      - 16
-     - 227.3 to 467.6
-     - 14 to 243
+     - 112.2 to 422.6
+     - 36 to 254
+     - 0
    * - memory ports
      - 6
-     - 142.0 to 502.5
-     - 225 to 400
+     - 289.7 to 456.0
+     - 270 to 472
+     - 5,186
    * - I/O bridges
      - 2
      - 352.8 and 483.7
      - 262 and 160
+     - 847
    * - I/O home
      - 1
      - 211.7
      - 113
+     - 64
    * - misc node
      - 1
      - 63.1
      - 99
+     - 0
 
-Four slices miss setup:
-
-- slice 3 (-83.0 ps), from the head of the DAT queue
-  (``u_channels.u_dat_queue.head_q``) into the snoop engine's wait flags
-  (``u_req_side.u_snoop.wait_q``);
-- slice 6 (-45.4 ps), from a retry queue count into the storage of another
-  retry queue in the tracker (``u_req_side.u_tracker.u_retry.g_queue``);
-- slice 2 (-18.7 ps), from the filter's clean hit flags into the write-back
-  bank (``u_req_side.u_pipe.u_decide.u_wb.wb_bank_next_q``);
-- slice 7 (-8.3 ps), from the issue stage
-  (``u_req_side.u_pipe.u_issue.stage_q``) into the write-back's tag enables.
-
-Slice 0 gave the figures of ``lse_hn_slice_large`` alone (98.8 ps). Under
-150 ps also lie slice 1 (54.2 ps), the misc node (63.1 ps, from the DVM
-table's send flags into the egress SNP register) and one memory port
-(142.0 ps). Every estimate is met.
+Slice 3 misses setup by 37.4 ps, from the head of the DAT queue
+(``u_channels.u_dat_queue.head_q``) through the pop, which waits on the data
+unit's slot, into the snoop engine's wait flags
+(``u_req_side.u_snoop.wait_q``), 33 levels. The slices by index gave
+189.5 ps (0, the figures of ``lse_hn_slice_large`` alone), 136.1 ps (1),
+122.8 ps (2), -37.4 ps (3), 95.3 ps (4), 153.8 ps (5), 9.9 ps (6) and
+153.4 ps (7). Slice 6 meets by 9.9 ps, from the filter's clean hit flags
+(``u_req_side.u_pipe.u_sf.res_hit_clean``) into the keep flag of the
+pipeline's data stage (``u_req_side.u_pipe.u_data.keep_s1``).
+Under 150 ps also lie three cluster ports (112.2 ps to 131.6 ps) and the
+misc node (63.1 ps, from the DVM table's send flags into the egress SNP
+register). Every estimate is met.
 
 Not run
 ~~~~~~~
