@@ -94,11 +94,13 @@ pnr-report-$(1): platform-check
 	@python3 tools/pnr_summary.py block $$(PNR_DIR) $(1)
 
 # The routed netlist against the RTL at the block's sizes, with the macros as
-# boxes compared at their pins. The stages name the macros without defining
-# them, and eqcheck leaves out a stage with an undefined module, so each stage
-# gets the box stubs of the reference, compressed again where it was. eqcheck refuses inputs in its working folder
-# and paths through links, so it runs in the real folder with its inputs one
-# level down.
+# boxes compared at their pins. gatesyn packs the stages of a large design in
+# a form that this eqcheck cannot read, so every stage is unpacked to plain
+# Verilog. The stages name the macros without defining them, and eqcheck
+# leaves out a stage with an undefined module, so each stage also gets the box
+# stubs of the reference. eqcheck refuses inputs in its working folder and
+# paths through links, so it runs in the real folder with its inputs one level
+# down.
 equiv-pnr-$(1): platform-check
 	@rm -rf $$(PNR_DIR)/equiv_$(1) && mkdir -p $$(PNR_DIR)/equiv_$(1)/in
 	@test -f $$(call pnr_results,$(1))/6_final.v || { echo "equiv $(1): no routed netlist"; exit 1; }
@@ -113,11 +115,11 @@ equiv-pnr-$(1): platform-check
 	    $$($$(call pnr_unit,$(1))_FILES)) \
 	  -o $$(PNR_DIR)/equiv_$(1)/in/ref.v --findings $$(PNR_DIR)/equiv_$(1)/in/ref.findings \
 	  > $$(PNR_DIR)/equiv_$(1)/ref.log 2>&1 || { tail -5 $$(PNR_DIR)/equiv_$(1)/ref.log; exit 1; }
-	@cd $$(PNR_DIR)/equiv_$(1)/in/stages && \
-	for stage in $$$$(awk '$$$$1 == "stage" { print $$$$3 }' ladder.txt); do \
-	  { zcat -f $$$$stage; cat ../ref.v.boxes; } > stage.tmp; \
-	  if gzip -t $$$$stage 2>/dev/null; then gzip -n -c stage.tmp > $$$$stage; else mv stage.tmp $$$$stage; fi; \
-	done; rm -f stage.tmp
+	@for stage in $$$$(find $$(PNR_DIR)/equiv_$(1)/in/stages -name '*.v'); do \
+	  python3 tools/unpack_stages.py $$$$stage $$$$stage.plain && \
+	  cat $$(PNR_DIR)/equiv_$(1)/in/ref.v.boxes >> $$$$stage.plain && \
+	  mv $$$$stage.plain $$$$stage || exit 1; \
+	done
 	@{ \
 	  echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \

@@ -184,6 +184,8 @@ synth-$(SYN_LARGE): platform-check
 # EQUIVALENCE OF THE CORNER CROSSPOINT
 # eqcheck refuses inputs in its working folder and paths through links, so it
 # runs in the real folder with the netlist, stages and reference one level down.
+# Stages that gatesyn packed are unpacked first, because this eqcheck reads
+# only plain ones.
 EQ_UNIT := lse_xp_corner
 EQ_DIR := $(SYN_DIR)/equiv_xp
 EQ_BUDGET_S ?= 1800
@@ -197,6 +199,9 @@ equiv-xp: platform-check
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
 	@cp $(SYN_DIR)/$(EQ_UNIT)/lse_xp.v $(EQ_DIR)/in/net.v
 	@cp -r $(SYN_DIR)/$(EQ_UNIT)/stages $(EQ_DIR)/in/stages
+	@for stage in $$(find $(EQ_DIR)/in/stages -name '*.v'); do \
+	  python3 tools/unpack_stages.py $$stage $$stage.plain && mv $$stage.plain $$stage || exit 1; \
+	done
 	@$(GATESYN) ref --top lse_xp $(addprefix --lib ,$(ASAP7_WC_LIBS)) \
 	  $(addprefix --blackbox ,$(SYN_MACROS)) --boxes-by-parameters --ignore-assertions \
 	  $(foreach param,$($(EQ_UNIT)_PARAMS),-G "$(param)") \
@@ -226,7 +231,8 @@ equiv-xp: platform-check
 # equiv-unit-<unit> proves a netlist of a unit equal to the unit's RTL in this
 # tree, at its ports, with the RAM macros as boxes. EQ_NETLIST and EQ_STAGES
 # default to the unit's own synthesis. Naming a netlist synthesized from an
-# earlier tree shows that an RTL change kept the unit's behaviour. The stages
+# earlier tree shows that an RTL change kept the unit's behaviour. Packed
+# stages are unpacked, because this eqcheck reads only plain ones. The stages
 # name the macros without defining them, so the box ports are added to each
 # stage file, or eqcheck leaves the stages out. EQ_UNSET_REGISTERS sets how
 # registers without a reset may power up, and a pass under it names it.
@@ -247,9 +253,11 @@ equiv-unit-$(1): platform-check
 	  $$(shell grep -hv -e '_chk\.sv' -e '_binds\?\.sv' $($(1)_FILES)) \
 	  -o $(call EQ_UNIT_DIR,$(1))/in/ref.v --findings $(call EQ_UNIT_DIR,$(1))/in/ref.findings \
 	  > $(call EQ_UNIT_DIR,$(1))/ref.log 2>&1 || { tail -5 $(call EQ_UNIT_DIR,$(1))/ref.log; exit 1; }
-	@if [ -d $(call EQ_UNIT_DIR,$(1))/in/stages ] && [ -s $(call EQ_UNIT_DIR,$(1))/in/ref.v.boxes ]; then \
-	  for stage in $(call EQ_UNIT_DIR,$(1))/in/stages/*.v; do \
-	    cat $(call EQ_UNIT_DIR,$(1))/in/ref.v.boxes >> $$$$stage; \
+	@if [ -d $(call EQ_UNIT_DIR,$(1))/in/stages ]; then \
+	  for stage in $$$$(find $(call EQ_UNIT_DIR,$(1))/in/stages -name '*.v'); do \
+	    python3 tools/unpack_stages.py $$$$stage $$$$stage.plain && \
+	    { [ ! -s $(call EQ_UNIT_DIR,$(1))/in/ref.v.boxes ] || cat $(call EQ_UNIT_DIR,$(1))/in/ref.v.boxes >> $$$$stage.plain; } && \
+	    mv $$$$stage.plain $$$$stage || exit 1; \
 	  done; \
 	fi
 	@{ \
