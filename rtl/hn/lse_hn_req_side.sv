@@ -256,6 +256,16 @@ module lse_hn_req_side
   resp_err_e          atom_res_err;
 
   // LOOKUP PIPELINE
+  // The pipeline sees an isolation a cycle after the port raises it, because
+  // the input arrives late and the decision is deep. Snoop answers made by
+  // proxy for the cluster reach the slice over the mesh later than that.
+  cvec_t isolate_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) isolate_q <= '0;
+    else isolate_q <= cvec_t'(cp_hn_isolate);
+  end
+
   lse_hn_pipe #(
       .Entries  (Entries),
       .Clusters (Clusters),
@@ -289,7 +299,7 @@ module lse_hn_req_side
       .evict_valid      (evict_valid),
       .evict_line       (evict_line),
       .vb_alloc_next    (vb_alloc_next),
-      .isolate          (cvec_t'(cp_hn_isolate)),
+      .isolate          (isolate_q),
       .issue_valid      (issue_valid),
       .issue_entry      (issue_entry),
       .issue_victim     (issue_victim),

@@ -462,26 +462,37 @@ module lse_hn_slice
   localparam logic [15:0] CauseSnp = 16'd3;
   localparam logic [15:0] CauseNoGrant = 16'd4;
 
+  // Ingress and protocol errors are recorded a cycle after their flit leaves
+  // its queue, because the pop is decided late in the cycle.
+  err_event_t [2:0] ingress_err;
+  err_event_t [2:0] ingress_err_q;
+
   always_comb begin
-    errors               = '0;
-    errors[0].valid      = req_hdr_bad || rsp_hdr_bad || dat_hdr_bad;
-    errors[0].err_class  = ERR_UNCONTAINABLE;
-    errors[0].addr       = req_q_flit.addr;
-    errors[0].addr_valid = req_hdr_bad;
-    errors[0].syndrome   = req_hdr_bad ? HdrReq : rsp_hdr_bad ? HdrRsp : HdrDat;
-    errors[1].valid      = dat_pop && dat_byte_bad != '0;
-    errors[1].err_class  = ERR_DEFERRED;
-    errors[1].syndrome   = {7'b0, dat_head.flit.data_id, 4'b0, dat_par_poison};
-    errors[2]            = atom_cancel;
+    ingress_err              = '0;
+    ingress_err[0].valid     = req_hdr_bad || rsp_hdr_bad || dat_hdr_bad;
+    ingress_err[0].err_class = ERR_UNCONTAINABLE;
+    ingress_err[0].addr      = req_q_flit.addr;
+    ingress_err[0].addr_valid = req_hdr_bad;
+    ingress_err[0].syndrome  = req_hdr_bad ? HdrReq : rsp_hdr_bad ? HdrRsp : HdrDat;
+    ingress_err[1].valid     = dat_pop && dat_byte_bad != '0;
+    ingress_err[1].err_class = ERR_DEFERRED;
+    ingress_err[1].syndrome  = {7'b0, dat_head.flit.data_id, 4'b0, dat_par_poison};
+    ingress_err[2]           = atom_cancel;
     if (protocol_error) begin
-      errors[2].valid = 1'b1;
-      errors[2].err_class = ERR_UNCONTAINABLE;
-      errors[2].addr_valid = 1'b0;
-      errors[2].syndrome   = rsp_unknown ? CauseRsp : dat_unknown ? CauseDat :
+      ingress_err[2].valid      = 1'b1;
+      ingress_err[2].err_class  = ERR_UNCONTAINABLE;
+      ingress_err[2].addr_valid = 1'b0;
+      ingress_err[2].syndrome   = rsp_unknown ? CauseRsp : dat_unknown ? CauseDat :
           snp_in_bad ? CauseSnp : CauseNoGrant;
     end
-    errors[5:3] = arr_err;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ingress_err_q <= '0;
+    else ingress_err_q <= ingress_err;
+  end
+
+  assign errors = {arr_err, ingress_err_q};
 
   // The ring holds a request until the page answers, so it is registered
   // here, because the port delay and the page's record update together missed

@@ -204,11 +204,37 @@ module lse_hn_snoop
   end
 
   // RESPONSES
-  cvec_t rsp_bit;
-  cvec_t dat_bit;
+  // Snoop data is counted a cycle after it leaves the DAT queue, because the
+  // queue's pop waits on the data unit's slot and comes late in the cycle.
+  // The wait flag stays up meanwhile, so the entry completes a cycle later.
+  logic   dat_valid_q;
+  entry_t dat_entry_q;
+  logic   dat_victim_q;
+  cidx_t  dat_cluster_q;
+  logic   dat_fwded_q;
+  resp_e  dat_resp_q;
+  logic   dat_beat_q;
+  cvec_t  rsp_bit;
+  cvec_t  dat_bit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dat_valid_q <= 1'b0;
+    else dat_valid_q <= dat_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (dat_valid) begin
+      dat_entry_q   <= dat_entry;
+      dat_victim_q  <= dat_victim;
+      dat_cluster_q <= dat_cluster;
+      dat_fwded_q   <= dat_fwded;
+      dat_resp_q    <= dat_resp;
+      dat_beat_q    <= dat_beat;
+    end
+  end
 
   assign rsp_bit = cvec_t'(1) << rsp_cluster;
-  assign dat_bit = cvec_t'(1) << dat_cluster;
+  assign dat_bit = cvec_t'(1) << dat_cluster_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,27 +276,27 @@ module lse_hn_snoop
       // Each entry checks its own beat flags, so no read of the addressed
       // entry's flags fans out to every entry.
       for (int e = 0; e < Entries; e++) begin
-        if (dat_valid && !dat_victim && dat_entry == entry_t'(e)) begin
-          beats_q[e][dat_beat] <= 1'b1;
-          if (beats_q[e][!dat_beat]) begin
+        if (dat_valid_q && !dat_victim_q && dat_entry_q == entry_t'(e)) begin
+          beats_q[e][dat_beat_q] <= 1'b1;
+          if (beats_q[e][!dat_beat_q]) begin
             beats_q[e] <= '0;
-            wait_q[e]  <= wait_q[e] & ~dat_bit & ~((rsp_valid && !rsp_victim && rsp_entry == dat_entry) ? rsp_bit : '0);
+            wait_q[e]  <= wait_q[e] & ~dat_bit & ~((rsp_valid && !rsp_victim && rsp_entry == dat_entry_q) ? rsp_bit : '0);
             sum_q[e].data <= 1'b1;
-            if (dat_resp[2]) sum_q[e].data_dirty <= 1'b1;
-            if (dat_resp[1:0] == 2'b00) sum_q[e].invalidated[dat_cluster] <= 1'b1;
-            if (dat_resp[1:0] == 2'b11) begin
+            if (dat_resp_q[2]) sum_q[e].data_dirty <= 1'b1;
+            if (dat_resp_q[1:0] == 2'b00) sum_q[e].invalidated[dat_cluster_q] <= 1'b1;
+            if (dat_resp_q[1:0] == 2'b11) begin
               sum_q[e].owner_sd     <= 1'b1;
-              sum_q[e].owner_sd_idx <= dat_cluster;
+              sum_q[e].owner_sd_idx <= dat_cluster_q;
             end
-            if (dat_fwded) sum_q[e].fwded <= 1'b1;
+            if (dat_fwded_q) sum_q[e].fwded <= 1'b1;
           end
         end
-        if (dat_valid && dat_victim && dat_entry == entry_t'(e)) begin
-          vbeats_q[e][dat_beat] <= 1'b1;
-          if (vbeats_q[e][!dat_beat]) begin
+        if (dat_valid_q && dat_victim_q && dat_entry_q == entry_t'(e)) begin
+          vbeats_q[e][dat_beat_q] <= 1'b1;
+          if (vbeats_q[e][!dat_beat_q]) begin
             vbeats_q[e] <= '0;
-            vwait_q[e]  <= vwait_q[e] & ~dat_bit & ~((rsp_valid && rsp_victim && rsp_entry == dat_entry) ? rsp_bit : '0);
-            if (dat_resp[2]) vdirty_q[e] <= 1'b1;
+            vwait_q[e]  <= vwait_q[e] & ~dat_bit & ~((rsp_valid && rsp_victim && rsp_entry == dat_entry_q) ? rsp_bit : '0);
+            if (dat_resp_q[2]) vdirty_q[e] <= 1'b1;
           end
         end
       end
