@@ -45,12 +45,19 @@ module lse_hn_decide
     input logic    excl_pass,   // the exclusive CleanUnique holds its monitor entry
 
     // filter results
-    input logic [Ways-1:0]                   sf_hit,
-    input logic [Ways-1:0]                   sf_pending,
     input logic [Ways-1:0][TagWordWidth-1:0] sf_tag_word,
     input logic [Ways-1:0][VecWordWidth-1:0] sf_vec_word,
     input logic [Ways-1:0]                   sf_tag_double,
     input logic [Ways-1:0]                   sf_vec_double,
+    input logic                              sf_hit_any,
+    input way_t                              sf_hit_way,
+    input logic [VecWordWidth-1:0]           sf_hit_vec,
+    input logic                              sf_free_any,
+    input way_t                              sf_free_way,
+    input logic                              sf_lost_any,
+    input way_t                              sf_lost_way,
+    input logic                              sf_pending_any,
+    input way_t                              sf_pending_way,
 
     output action_t act,
 
@@ -116,12 +123,19 @@ module lse_hn_decide
       .snoop_data      (snoop.data),
       .vic_way         (vic_way),
       .vb_avail        (vb_avail),
-      .sf_hit          (sf_hit),
-      .sf_pending      (sf_pending),
       .sf_tag_word     (sf_tag_word),
       .sf_vec_word     (sf_vec_word),
       .sf_tag_double   (sf_tag_double),
       .sf_vec_double   (sf_vec_double),
+      .sf_hit_any      (sf_hit_any),
+      .sf_hit_way      (sf_hit_way),
+      .sf_hit_vec      (sf_hit_vec),
+      .sf_free_any     (sf_free_any),
+      .sf_free_way     (sf_free_way),
+      .sf_lost_any     (sf_lost_any),
+      .sf_lost_way     (sf_lost_way),
+      .sf_pending_any  (sf_pending_any),
+      .sf_pending_way  (sf_pending_way),
       .sc_hit          (sc_hit),
       .sc_valid        (sc_valid),
       .sc_dirty        (sc_dirty),
@@ -241,23 +255,17 @@ module lse_hn_decide
   logic lost_poison;
   logic lost_serve;
   logic pending_free;
-  way_t pending_way;
-
-  always_comb begin
-    pending_way = '0;
-    for (int w = Ways - 1; w >= 0; w--) if (sf_pending[w]) pending_way = way_t'(w);
-  end
 
   assign lost_serve = (kind == PASS_DECIDE &&
                        (first_verdict.home || first_verdict.ptl_base || first_verdict.cmo_done)) ||
       (kind == PASS_COMPLETE && !snoop.data_dirty && (snoop.data || op.atomic));
-  assign lost_poison = !maint && flag && sf_pending != '0 && (unpurged & all_clusters) != '0 &&
+  assign lost_poison = !maint && flag && sf_pending_any && (unpurged & all_clusters) != '0 &&
       lost_serve && !(op.write_unique && !op.ptl) && !op.make_unique && !op.stash_once;
 
   // A write-unique or an atomic leaves no copy once its broadcast is answered.
   // Its pending way is freed here when no data came back, because a rebuild
   // after it would poison the new line while a purge runs.
-  assign pending_free = !maint && flag && sf_pending != '0 &&
+  assign pending_free = !maint && flag && sf_pending_any &&
       ((kind == PASS_DECIDE && op.write_unique) ||
        (kind == PASS_COMPLETE && op.atomic && !snoop.data));
 
@@ -325,15 +333,14 @@ module lse_hn_decide
 
   verdict_t rebuild_verdict;
 
-  lse_hn_decide_rebuild #(
-      .Ways(SfWays)
-  ) u_rebuild (
+  lse_hn_decide_rebuild u_rebuild (
       .base          (base),
       .kind          (kind),
       .snoop         (snoop),
       .unpurged      (unpurged),
       .all_clusters  (all_clusters),
-      .sf_pending    (sf_pending),
+      .pending_any   (sf_pending_any),
+      .pending_way   (sf_pending_way),
       .sc_any        (sc_any),
       .sc_can_install(sc_can_install),
       .verdict       (rebuild_verdict)
@@ -433,7 +440,7 @@ module lse_hn_decide
 
     if (pending_free) begin
       sf_wb          = 1'b1;
-      sf_wb_way      = pending_way;
+      sf_wb_way      = sf_pending_way;
       sf_wb_tag_en   = 1'b1;
       sf_wb_vec_en   = 1'b1;
       tag_invalidate = 1'b1;

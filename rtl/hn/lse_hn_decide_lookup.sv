@@ -21,12 +21,19 @@ module lse_hn_decide_lookup
     input way_t       vic_way,
     input logic       vb_avail,
 
-    input logic [Ways-1:0]                   sf_hit,
-    input logic [Ways-1:0]                   sf_pending,
     input logic [Ways-1:0][TagWordWidth-1:0] sf_tag_word,
     input logic [Ways-1:0][VecWordWidth-1:0] sf_vec_word,
     input logic [Ways-1:0]                   sf_tag_double,
     input logic [Ways-1:0]                   sf_vec_double,
+    input logic                              sf_hit_any,
+    input way_t                              sf_hit_way,
+    input logic [VecWordWidth-1:0]           sf_hit_vec,
+    input logic                              sf_free_any,
+    input way_t                              sf_free_way,
+    input logic                              sf_lost_any,
+    input way_t                              sf_lost_way,
+    input logic                              sf_pending_any,
+    input way_t                              sf_pending_way,
 
     input logic [ScWays-1:0] sc_hit,
     input logic [ScWays-1:0] sc_valid,
@@ -76,55 +83,30 @@ module lse_hn_decide_lookup
   // A way of the line itself that waits for a rebuild (or whose vector word
   // fails now) counts as a LOST way of this line only. It is taken first, and
   // the plain miss takes it as its free way. Until then every cluster may hold
-  // the line.
-  logic [Ways-1:0] lost;
-  way_t            lost_way;
-  logic [Ways-1:0] own_pending;
-  logic            own_any;
-  way_t            own_way;
+  // the line. The array finds the hit, free, LOST and pending ways a stage
+  // early.
+  way_t lost_way;
 
   always_comb begin
-    hit      = 1'b0;
-    hit_way  = '0;
-    inv_any  = 1'b0;
-    inv_way  = '0;
-    lost_any = 1'b0;
-    lost_way = '0;
-    own_way  = '0;
-    for (int w = 0; w < Ways; w++) begin
-      way_valid[w] = sf_tag_word[w][0] || sf_tag_double[w];
-      own_pending[w] = sf_pending[w];
-      lost[w] = (sf_tag_word[w][0] && sf_tag_word[w][1]) || sf_tag_double[w] || own_pending[w];
-      if (sf_hit[w]) begin
-        hit = 1'b1;
-        hit_way |= way_t'(w);
-      end
-    end
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (!way_valid[w]) begin
-        inv_any = 1'b1;
-        inv_way = way_t'(w);
-      end
-      if (lost[w]) begin
-        lost_any = 1'b1;
-        lost_way = way_t'(w);
-      end
-      if (own_pending[w]) own_way = way_t'(w);
-    end
-    own_any = own_pending != '0;
-    if (own_any) lost_way = own_way;
-    if (own_any && flag) begin
+    for (int w = 0; w < Ways; w++) way_valid[w] = sf_tag_word[w][0] || sf_tag_double[w];
+    hit      = sf_hit_any;
+    hit_way  = sf_hit_way;
+    inv_any  = sf_free_any;
+    inv_way  = sf_free_way;
+    lost_any = sf_lost_any;
+    lost_way = sf_pending_any ? sf_pending_way : sf_lost_way;
+    if (sf_pending_any && flag) begin
       inv_any = 1'b1;
-      inv_way = own_way;
+      inv_way = sf_pending_way;
     end
-    bcast_take   = kind == PASS_COMPLETE && flag && !hit && lost_any && snoop_data;
-    bcast_replay = kind == PASS_COMPLETE && flag && !hit && !snoop_data;
+    bcast_take   = kind == PASS_COMPLETE && flag && !sf_hit_any && sf_lost_any && snoop_data;
+    bcast_replay = kind == PASS_COMPLETE && flag && !sf_hit_any && !snoop_data;
     if (bcast_take) begin
       hit     = 1'b1;
       hit_way = lost_way;
     end
-    cur = (hit && !bcast_take) ? unpack_vec(sf_vec_word[hit_way]) : '0;
-    if (own_any && !flag) cur.pres = cvec_t'((1 << Clusters) - 1);
+    cur = sf_hit_any ? unpack_vec(sf_hit_vec) : '0;
+    if (sf_pending_any && !flag) cur.pres = cvec_t'((1 << Clusters) - 1);
     // A claimed victim whose vector has failed since is invalidated at every
     // cluster, with room kept for dirty data.
     vic = unpack_vec(sf_vec_word[vic_way]);

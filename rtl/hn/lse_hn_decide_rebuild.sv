@@ -3,31 +3,20 @@ module lse_hn_decide_rebuild
   import lse_pkg::*;
   import lse_hn_pkg::*;
   import lse_hn_decide_pkg::*;
-#(
-    parameter int unsigned Ways = lse_pkg::SfWays
-) (
+(
     input verdict_t   base,
     input pass_kind_e kind,
     input snoop_sum_t snoop,
     input cvec_t      unpurged,
     input cvec_t      all_clusters,
 
-    input logic [Ways-1:0] sf_pending,
-    input logic            sc_any,
-    input logic            sc_can_install,
+    input logic pending_any,
+    input way_t pending_way,
+    input logic sc_any,
+    input logic sc_can_install,
 
     output verdict_t verdict
 );
-
-  // PENDING WAY OF THE LINE
-  logic pending_any;
-  way_t pending_way;
-
-  always_comb begin
-    pending_any = sf_pending != '0;
-    pending_way = '0;
-    for (int w = Ways - 1; w >= 0; w--) if (sf_pending[w]) pending_way = way_t'(w);
-  end
 
   always_comb begin
     verdict = base;

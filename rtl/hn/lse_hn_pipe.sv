@@ -214,8 +214,6 @@ module lse_hn_pipe
 
   // ARRAYS
   logic [    SfWays-1:0]                      sf_res_hit;
-  logic [    SfWays-1:0]                      sf_res_hit_clean;
-  logic [    SfWays-1:0]                      sf_res_pending;
   logic [    SfWays-1:0][   TagWordWidth-1:0] sf_res_tag_word;
   logic [    SfWays-1:0][   VecWordWidth-1:0] sf_res_vec_word;
   logic [    SfWays-1:0]                      sf_res_tag_double;
@@ -224,6 +222,15 @@ module lse_hn_pipe
   logic [    SfWays-1:0]                      sf_res_vec_double;
   logic [    SfWays-1:0][SfTagCheckWidth-1:0] sf_res_tag_syndrome;
   logic [    SfWays-1:0][SfVecCheckWidth-1:0] sf_res_vec_syndrome;
+  logic                                       sf_res_hit_any;
+  way_t                                       sf_res_hit_way;
+  logic [  VecWordWidth-1:0]                  sf_res_hit_vec;
+  logic                                       sf_res_free_any;
+  way_t                                       sf_res_free_way;
+  logic                                       sf_res_lost_any;
+  way_t                                       sf_res_lost_way;
+  logic                                       sf_res_pending_any;
+  way_t                                       sf_res_pending_way;
   logic                                       sf_wb_q;
   logic [SfSetWidth-1:0]                      sf_wb_set_q;
   logic [    SfWays-1:0]                      sf_wb_tag_en_q;
@@ -248,14 +255,21 @@ module lse_hn_pipe
       .res_tag_word    (sf_res_tag_word),
       .res_vec_word    (sf_res_vec_word),
       .res_hit         (sf_res_hit),
-      .res_hit_clean   (sf_res_hit_clean),
-      .res_pending     (sf_res_pending),
       .res_tag_single  (sf_res_tag_single),
       .res_tag_double  (sf_res_tag_double),
       .res_vec_single  (sf_res_vec_single),
       .res_vec_double  (sf_res_vec_double),
       .res_tag_syndrome(sf_res_tag_syndrome),
       .res_vec_syndrome(sf_res_vec_syndrome),
+      .res_hit_any     (sf_res_hit_any),
+      .res_hit_way     (sf_res_hit_way),
+      .res_hit_vec     (sf_res_hit_vec),
+      .res_free_any    (sf_res_free_any),
+      .res_free_way    (sf_res_free_way),
+      .res_lost_any    (sf_res_lost_any),
+      .res_lost_way    (sf_res_lost_way),
+      .res_pending_any (sf_res_pending_any),
+      .res_pending_way (sf_res_pending_way),
       .wb_valid        (sf_wb_q),
       .wb_set          (sf_wb_set_q),
       .wb_tag_en       (sf_wb_tag_en_q),
@@ -460,10 +474,17 @@ module lse_hn_pipe
       .sc_allowed        (sc_allowed),
       .excl_pass         (excl_pass),
       .sf_res_hit        (sf_res_hit),
-      .sf_res_hit_clean  (sf_res_hit_clean),
-      .sf_res_pending    (sf_res_pending),
       .sf_res_tag_word   (sf_res_tag_word),
       .sf_res_vec_word   (sf_res_vec_word),
+      .sf_res_hit_any    (sf_res_hit_any),
+      .sf_res_hit_way    (sf_res_hit_way),
+      .sf_res_hit_vec    (sf_res_hit_vec),
+      .sf_res_free_any   (sf_res_free_any),
+      .sf_res_free_way   (sf_res_free_way),
+      .sf_res_lost_any   (sf_res_lost_any),
+      .sf_res_lost_way   (sf_res_lost_way),
+      .sf_res_pending_any(sf_res_pending_any),
+      .sf_res_pending_way(sf_res_pending_way),
       .sf_res_tag_single (sf_res_tag_single),
       .sf_res_tag_double (sf_res_tag_double),
       .sf_res_vec_single (sf_res_vec_single),

@@ -176,6 +176,8 @@ module lse_hn_pipe_data
   assign vpoison_d = l4.valid && l4.kind == PASS_VICTIM && l4.flag;
   assign evict_line = evict_line_q;
 
+  // The line and keep flag of a read follow the early victim read, not the
+  // decision. A victim read that the decision drops leaves no valid read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dread_valid_q <= '0;
@@ -184,10 +186,10 @@ module lse_hn_pipe_data
       dread_way_q   <= '0;
     end else begin
       dread_valid_q <= {dread_valid_q[6:5], data_rd};
-      dread_keep_q <= {dread_keep_q[6:5], !evict_d};
+      dread_keep_q <= {dread_keep_q[6:5], !evict_read};
       dread_line_q <= {
         dread_line_q[6:5],
-        evict_d ?
+        evict_read ?
           {sc_res_word[sc_vic_early][ScTagWidth+1:2], l4.req.line[ScSetWidth-1:0]} :
           l4.req.line
       };

@@ -60,8 +60,6 @@ module lse_hn_pipe_issue
   // PASS ARBITER
   // Requests of entries come first in the vector, victim passes after them.
   localparam int unsigned Requesters = 2 * Entries;
-  localparam int unsigned GroupSize = 16;
-  localparam int unsigned Groups = (Requesters + GroupSize - 1) / GroupSize;
 
   logic  [Requesters-1:0] arb_req;
   logic  [Requesters-1:0] arb_grant;
@@ -101,11 +99,11 @@ module lse_hn_pipe_issue
   );
 
   // PASS PICK
-  // The grant is one-hot, so the pick is an OR of the granted pass, where a
-  // loop that kept the last match would chain through every requester. The OR
-  // is taken in groups of 16 and then over the groups, to keep it shallow.
+  // The grant is one-hot, so the pick is an OR of the granted pass. The OR is
+  // written as a balanced tree, because a loop that ORs one requester at a
+  // time was built as a chain through every requester.
   pass_t [Requesters-1:0] candidate;
-  pass_t [    Groups-1:0] group_pick;
+  pass_t [Requesters-1:0] granted;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -133,15 +131,12 @@ module lse_hn_pipe_issue
   end
 
   always_comb begin
-    pick = '0;
-    for (int g = 0; g < Groups; g++) begin
-      group_pick[g] = '0;
-      for (int m = 0; m < GroupSize; m++) begin
-        if (g * GroupSize + m < Requesters && arb_grant[g*GroupSize+m])
-          group_pick[g] = pass_t'(group_pick[g] | candidate[g*GroupSize+m]);
-      end
-      pick = pass_t'(pick | group_pick[g]);
+    for (int r = 0; r < Requesters; r++) granted[r] = arb_grant[r] ? candidate[r] : '0;
+    for (int width = Requesters; width > 1; width = (width + 1) / 2) begin
+      for (int r = 0; r < width / 2; r++) granted[r] = pass_t'(granted[2*r] | granted[2*r+1]);
+      if (width % 2 == 1) granted[width/2] = granted[width-1];
     end
+    pick = granted[0];
   end
 
   // The walker takes a cycle with no entry request. A purge also takes one

@@ -22,14 +22,21 @@ module lse_hn_sf_array #(
     output logic                [    Ways-1:0][ TagWordWidth-1:0] res_tag_word,
     output logic                [    Ways-1:0][ VecWordWidth-1:0] res_vec_word,
     output logic                [    Ways-1:0]                    res_hit,
-    output logic                [    Ways-1:0]                    res_hit_clean,
-    output logic                [    Ways-1:0]                    res_pending,
     output logic                [    Ways-1:0]                    res_tag_single,
     output logic                [    Ways-1:0]                    res_tag_double,
     output logic                [    Ways-1:0]                    res_vec_single,
     output logic                [    Ways-1:0]                    res_vec_double,
     output logic                [    Ways-1:0][TagCheckWidth-1:0] res_tag_syndrome,
     output logic                [    Ways-1:0][VecCheckWidth-1:0] res_vec_syndrome,
+    output logic                                                  res_hit_any,
+    output lse_hn_pkg::way_t                                      res_hit_way,
+    output logic                [VecWordWidth-1:0]                res_hit_vec,
+    output logic                                                  res_free_any,
+    output lse_hn_pkg::way_t                                      res_free_way,
+    output logic                                                  res_lost_any,
+    output lse_hn_pkg::way_t                                      res_lost_way,
+    output logic                                                  res_pending_any,
+    output lse_hn_pkg::way_t                                      res_pending_way,
     input  logic                                                  wb_valid,
     input  logic                [SetWidth-1:0]                    wb_set,
     input  logic                [    Ways-1:0]                    wb_tag_en,
@@ -241,6 +248,51 @@ module lse_hn_sf_array #(
     end
   end
 
+  // LOOKUP SUMMARY
+  // The clean hit way with its vector word and the lowest free, LOST and
+  // pending ways are found here, a stage ahead of the decision that reads them.
+  logic [        Ways-1:0] clean_cmp;
+  logic                    hit_any_cmp;
+  lse_hn_pkg::way_t        hit_way_cmp;
+  logic [VecWordWidth-1:0] hit_vec_cmp;
+  logic                    free_any_cmp;
+  lse_hn_pkg::way_t        free_way_cmp;
+  logic                    lost_any_cmp;
+  lse_hn_pkg::way_t        lost_way_cmp;
+  logic                    pending_any_cmp;
+  lse_hn_pkg::way_t        pending_way_cmp;
+
+  always_comb begin
+    clean_cmp       = hit_cmp & ~pending_cmp;
+    hit_any_cmp     = clean_cmp != '0;
+    hit_way_cmp     = '0;
+    hit_vec_cmp     = '0;
+    free_any_cmp    = 1'b0;
+    free_way_cmp    = '0;
+    lost_any_cmp    = 1'b0;
+    lost_way_cmp    = '0;
+    pending_any_cmp = (hit_cmp & pending_cmp) != '0;
+    pending_way_cmp = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (clean_cmp[way]) begin
+        hit_way_cmp |= lse_hn_pkg::way_t'(way);
+        hit_vec_cmp |= vec_s3[way];
+      end
+    end
+    for (int way = Ways - 1; way >= 0; way--) begin
+      if (!tag_s3[way][ValidBit] && !tag_double_s3[way]) begin
+        free_any_cmp = 1'b1;
+        free_way_cmp = lse_hn_pkg::way_t'(way);
+      end
+      if ((tag_s3[way][ValidBit] && tag_s3[way][LostBit]) || tag_double_s3[way] ||
+          (hit_cmp[way] && pending_cmp[way])) begin
+        lost_any_cmp = 1'b1;
+        lost_way_cmp = lse_hn_pkg::way_t'(way);
+      end
+      if (hit_cmp[way] && pending_cmp[way]) pending_way_cmp = lse_hn_pkg::way_t'(way);
+    end
+  end
+
   logic [          Ways-1:0][TagCheckWidth-1:0] tag_check_s4;
   logic [          Ways-1:0][VecCheckWidth-1:0] vec_check_s4;
   logic                                         inj_valid_s4;
@@ -254,14 +306,21 @@ module lse_hn_sf_array #(
       res_tag_word     <= tag_s3;
       res_vec_word     <= vec_s3;
       res_hit          <= hit_cmp;
-      res_hit_clean    <= hit_cmp & ~pending_cmp;
-      res_pending      <= hit_cmp & pending_cmp;
       res_tag_single   <= tag_single_s3;
       res_tag_double   <= tag_double_s3;
       res_vec_single   <= vec_single_s3;
       res_vec_double   <= vec_double_s3;
       res_tag_syndrome <= tag_syndrome_s3;
       res_vec_syndrome <= vec_syndrome_s3;
+      res_hit_any      <= hit_any_cmp;
+      res_hit_way      <= hit_way_cmp;
+      res_hit_vec      <= hit_vec_cmp;
+      res_free_any     <= free_any_cmp;
+      res_free_way     <= free_way_cmp;
+      res_lost_any     <= lost_any_cmp;
+      res_lost_way     <= lost_way_cmp;
+      res_pending_any  <= pending_any_cmp;
+      res_pending_way  <= pending_way_cmp;
       tag_check_s4     <= tag_check_s3;
       vec_check_s4     <= vec_check_s3;
       inj_valid_s4     <= inj_valid_s3;
