@@ -284,42 +284,42 @@ module lse_hn_retry
   assign grant_fire = grant_found && rsp_ready;
 
   // QUEUE UPDATES
-  logic [IdWidth-1:0] retry_id;
-  logic [IdWidth-1:0] grant_id;
+  // Push data and counts are formed per class from registers and the REQ head,
+  // and picked by grant_ok, because a grant and a RetryAck never share a cycle.
+  logic [IdWidth-1:0]                   retry_id;
+  logic [IdWidth-1:0]                   grant_id;
+  logic [QosClasses-1:0][OwedWidth-1:0] owed_retry;  // count of the retried requester
+  logic [QosClasses-1:0][OwedWidth-1:0] owed_head;  // count of the queue head
 
-  assign retry_id = req_flit.src_id[NodeIdWidth-1:1];
-  assign grant_id = queue_head[grant_class];
+  assign retry_id  = req_flit.src_id[NodeIdWidth-1:1];
+  assign grant_id  = queue_head[grant_class];
+  assign owed_push = req_retry && rsp_ready;
 
   always_comb begin
-    queue_push    = '0;
-    queue_push_id = '0;
-    queue_pop     = '0;
-    if (owed_push && owed_q[req_class][retry_id] == '0) begin
-      queue_push[req_class]    = 1'b1;
-      queue_push_id[req_class] = retry_id;
-    end
-    if (grant_fire) begin
-      queue_pop[grant_class] = 1'b1;
+    for (int c = 0; c < QosClasses; c++) begin
+      owed_retry[c] = owed_q[c][retry_id];
+      owed_head[c] = owed_q[c][queue_head[c]];
+      queue_pop[c] = grant_fire && grant_class == class_t'(c);
       // the requester goes back to the tail while it is owed more
-      if (owed_q[grant_class][grant_id] > OwedWidth'(1)) begin
-        queue_push[grant_class]    = 1'b1;
-        queue_push_id[grant_class] = grant_id;
-      end
+      queue_push[c] = (owed_push && req_class == class_t'(c) && owed_retry[c] == '0) ||
+          (queue_pop[c] && owed_head[c] > OwedWidth'(1));
+      queue_push_id[c] = grant_ok[c] ? queue_head[c] : retry_id;
     end
   end
-
-  assign owed_push = req_retry && rsp_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q       <= '0;
       owed_class_q <= '0;
     end else begin
-      if (owed_push) owed_q[req_class][retry_id] <= owed_q[req_class][retry_id] + 1'b1;
-      if (grant_fire) owed_q[grant_class][grant_id] <= owed_q[grant_class][grant_id] - 1'b1;
       for (int c = 0; c < QosClasses; c++) begin
-        owed_class_q[c] <= owed_class_q[c] + OwedCountWidth'(owed_push && req_class == class_t'(c))
-            - OwedCountWidth'(grant_fire && grant_class == class_t'(c));
+        for (int i = 0; i < Ids; i++) begin
+          if ((owed_push && req_class == class_t'(c) && retry_id == IdWidth'(i)) ||
+              (queue_pop[c] && queue_head[c] == IdWidth'(i)))
+            owed_q[c][i] <= grant_ok[c] ? owed_head[c] - 1'b1 : owed_retry[c] + 1'b1;
+        end
+        if (owed_push && req_class == class_t'(c)) owed_class_q[c] <= owed_class_q[c] + 1'b1;
+        else if (queue_pop[c]) owed_class_q[c] <= owed_class_q[c] - 1'b1;
       end
     end
   end
