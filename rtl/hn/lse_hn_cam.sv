@@ -36,19 +36,21 @@ module lse_hn_cam
     output logic       vchk_busy,
 
     // claim and release of an entry's victim line
-    input logic       claim_valid,
-    input entry_t     claim_entry,
-    input line_addr_t claim_line,
-    input logic       release_valid,
-    input entry_t     release_entry,
-    input logic       release_to_vb,  // the victim's data went to this entry
-    input vb_t        release_vb,
+    input logic                     claim_valid,
+    input entry_t                   claim_entry,
+    input line_addr_t               claim_line,
+    input logic                     release_valid,
+    input entry_t                   release_entry,
+    input logic       [Entries-1:0] release_hot,    // release_entry, one-hot
+    input logic                     release_to_vb,  // the victim's data went to this entry
+    input vb_t                      release_vb,
 
     // reservation of a victim line found busy
     input  logic                     reserve_valid,
     input  entry_t                   reserve_entry,
     input  line_addr_t               reserve_line,
     input  way_t                     reserve_way,
+    input  logic       [Entries-1:0] result_hot,       // entry of the claim or reservation, one-hot
     input  logic                     unreserve_valid,  // a decision that checks no victim
     input  entry_t                   unreserve_entry,
     input  logic       [Entries-1:0] entry_waiting,    // victims found busy since its last claim
@@ -62,10 +64,9 @@ module lse_hn_cam
     input logic       [VbEntries-1:0] vb_free,
 
     // retirement and the wake of the next request on the line
-    input  logic   retire_valid,
-    input  entry_t retire_entry,
-    output logic   wake_valid,
-    output entry_t wake_entry,
+    input  logic   [Entries-1:0] retire_hot,
+    output logic                 wake_valid,
+    output entry_t               wake_entry,
 
     output line_addr_t [Entries-1:0] entry_line,
     output logic       [Entries-1:0] victim_valid,
@@ -95,19 +96,29 @@ module lse_hn_cam
   // blocked on it then take their turn. The maintenance entry takes only a
   // rebuild-pending line, which is never a victim, so its allocation ends a
   // reservation of that line instead of waiting on it.
+  //
+  // The checked line and way are compared with the entry's reserved ones at
+  // L+6 and registered, because selecting them at L+7 led the longest paths of
+  // the cycle. They cannot change in between, since only a result of the same
+  // entry writes them and the issue hazard keeps two passes of one set six
+  // cycles apart.
+  logic               check_line_moved_q;  // the checked line is not the reserved one
+  way_t               check_way_q;         // the checked entry's reserved way
+  logic               result_reserved;
+  logic               result_moved;
   logic               reserve_moved;
-  logic [Entries-1:0] reserve_left;  // ended by its own entry
+  logic [Entries-1:0] reserve_left;        // ended by its own entry
 
-  assign reserve_moved = reserve_valid && reserve_q[reserve_entry] &&
-      reserve_way_q[reserve_entry] == reserve_way && victim_line_q[reserve_entry] != reserve_line;
+  assign result_reserved = (reserve_q & result_hot) != '0;
+  assign result_moved = check_line_moved_q && check_way_q == reserve_way;
+  assign reserve_moved = reserve_valid && result_reserved && result_moved;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       reserve_left[e] = reserve_q[e] &&
-          ((unreserve_valid && unreserve_entry == entry_t'(e)) ||
-           (retire_valid && retire_entry == entry_t'(e)) ||
-           (claim_valid && claim_entry == entry_t'(e) && claim_line != victim_line_q[e]) ||
-           (reserve_moved && reserve_entry == entry_t'(e)));
+          ((unreserve_valid && unreserve_entry == entry_t'(e)) || retire_hot[e] ||
+           (result_hot[e] && claim_valid && check_line_moved_q) ||
+           (result_hot[e] && reserve_valid && result_moved));
       reserve_end[e] = reserve_left[e] ||
           (reserve_q[e] && alloc_valid && alloc_maint && alloc_line == victim_line_q[e]);
     end
@@ -123,7 +134,7 @@ module lse_hn_cam
   logic   [Entries-1:0] reserve_hit;
   logic   [VbEntries-1:0] vb_hit;
   logic   tail_any;
-  entry_t tail_idx;
+  logic   claim_hit;
   logic   victim_any;
   entry_t victim_idx;
   logic   reserve_any;
@@ -133,7 +144,6 @@ module lse_hn_cam
 
   always_comb begin
     tail_any    = 1'b0;
-    tail_idx    = '0;
     victim_any  = 1'b0;
     victim_idx  = '0;
     reserve_any = 1'b0;
@@ -143,24 +153,21 @@ module lse_hn_cam
     for (int e = 0; e < Entries; e++) begin
       tail_hit[e]    = entry_valid[e] && tail_q[e] && line_q[e] == alloc_line;
       victim_hit[e]  = victim_valid_q[e] && victim_line_q[e] == alloc_line;
-      reserve_hit[e] = reserve_q[e] && !reserve_left[e] && !alloc_maint &&
-          victim_line_q[e] == alloc_line;
-      if (tail_hit[e]) begin
-        tail_any = 1'b1;
-        tail_idx |= entry_t'(e);
-      end
+      reserve_hit[e] = reserve_q[e] && !reserve_left[e] && victim_line_q[e] == alloc_line;
+      if (tail_hit[e]) tail_any = 1'b1;
       if (victim_hit[e] && !(release_valid && release_entry == entry_t'(e) && !release_to_vb)) begin
         victim_any = 1'b1;
         victim_idx |= entry_t'(e);
       end
-      if (reserve_hit[e]) begin
+      if (reserve_hit[e] && !alloc_maint) begin
         reserve_any = 1'b1;
         reserve_idx |= entry_t'(e);
       end
     end
     // A victim check still in the pipeline does not block, because the
     // allocation makes that check find the line busy and the claim never comes.
-    if (claim_valid && claim_line == alloc_line) begin
+    claim_hit = claim_valid && claim_line == alloc_line;
+    if (claim_hit) begin
       victim_any = 1'b1;
       victim_idx = claim_entry;
     end
@@ -174,10 +181,13 @@ module lse_hn_cam
   end
 
   // A victim released into the victim buffer in this cycle hands its waiters on.
+  // A line has one tail and one holder at most, so the one-hot vectors are
+  // matched without encoding them.
   logic victim_renamed;
-  assign victim_renamed = victim_any && release_valid && release_to_vb && release_entry == victim_idx;
+  assign victim_renamed = release_to_vb &&
+      (claim_hit ? (release_hot & result_hot) != '0 : (release_hot & victim_hit) != '0);
 
-  assign alloc_sleep = tail_any && !(retire_valid && retire_entry == tail_idx);
+  assign alloc_sleep = tail_any && (retire_hot & tail_hit) == '0;
   // A claim made in this cycle comes before the reservation it replaces.
   assign alloc_block = !alloc_sleep && (vb_any || victim_any || reserve_any);
   assign alloc_block_vb = vb_any || victim_renamed;
@@ -201,8 +211,11 @@ module lse_hn_cam
       waits_on_checker[e] = entry_sleep[e] || (entry_blocked[e] && !entry_block_vb[e] &&
           entry_block_resv[e] && entry_block_idx[e] == vchk_entry && reserve_q[vchk_entry]);
     end
-    alloc_on_checker = alloc_sleep || (alloc_block && alloc_block_resv &&
-        alloc_block_idx == vchk_entry && reserve_q[vchk_entry]);
+    // A line has one reservation at most, so the checker's own hit stands for
+    // a block on its reservation, and the block index, which settles last, is
+    // left out.
+    alloc_on_checker = alloc_sleep ||
+        (!vb_any && !victim_any && !alloc_maint && reserve_hit[vchk_entry]);
   end
 
   always_comb begin
@@ -231,7 +244,8 @@ module lse_hn_cam
   // with one turn for all sets. The turn is found at L+6 and registered.
   logic   [         Entries-1:0] turn_set;
   logic   [         Entries-1:0] turn_after;
-  logic   [         Entries-1:0] turn_pick;
+  logic   [         Entries-1:0] turn_below;  // entries below the checker
+  logic                          turn_pick;
   entry_t [(1 << TurnWidth)-1:0] last_reserve_q;
   entry_t                        turn_last;
   logic                          turn_q;
@@ -244,13 +258,19 @@ module lse_hn_cam
 
   assign turn_last = last_reserve_q[vchk_line[TurnWidth-1:0]];
 
+  // The checker has the turn when it is the lowest entry after the last one to
+  // reserve, or the lowest of the set when no entry comes after it. Entries
+  // below the checker are masked rather than the lowest entry found and then
+  // selected, which led the paths into turn_q.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       turn_set[e] = ((entry_waiting[e] && !reserve_q[e]) || entry_t'(e) == vchk_entry) &&
           line_q[e][SetWidth-1:0] == vchk_line[SetWidth-1:0];
       turn_after[e] = turn_set[e] && entry_t'(e) > turn_last;
+      turn_below[e] = entry_t'(e) < vchk_entry;
     end
-    turn_pick = lowest_bit((turn_after != '0) ? turn_after : turn_set);
+    if (turn_after != '0) turn_pick = turn_after[vchk_entry] && (turn_after & turn_below) == '0;
+    else turn_pick = turn_set[vchk_entry] && (turn_set & turn_below) == '0;
   end
 
   // An entry whose victim is busy reserves the line in its turn, so that new
@@ -271,7 +291,7 @@ module lse_hn_cam
   end
 
   assign reserve_take = reserve_valid && !taken_q &&
-      (reserve_moved || (turn_q && !reserve_q[reserve_entry] && !way_held));
+      (reserve_moved || (turn_q && !result_reserved && !way_held));
 
   // DEFERRAL
   // An entry that waits for a victim in a set where another entry holds a
@@ -290,11 +310,14 @@ module lse_hn_cam
     for (int e = 0; e < Entries; e++) if (held_first[e]) defer_entry = defer_entry | entry_t'(e);
   end
 
-  assign defer_valid = held_live != '0 && !reserve_q[reserve_entry] && !reserve_take;
+  assign defer_valid = held_live != '0 && !result_reserved && !reserve_take;
 
   // WAKE
-  assign wake_valid  = retire_valid && next_valid_q[retire_entry];
-  assign wake_entry  = next_q[retire_entry];
+  always_comb begin
+    wake_valid = (retire_hot & next_valid_q) != '0;
+    wake_entry = '0;
+    for (int e = 0; e < Entries; e++) if (retire_hot[e]) wake_entry = wake_entry | next_q[e];
+  end
 
   // UPDATES
   always_ff @(posedge clk or negedge rst_n) begin
@@ -310,21 +333,21 @@ module lse_hn_cam
       last_reserve_q <= '0;
     end else begin
       taken_q <= vchk_taken;
-      turn_q  <= turn_pick[vchk_entry];
+      turn_q  <= turn_pick;
       held_q  <= vchk_held;
       if (reserve_take && !reserve_moved)
         last_reserve_q[reserve_line[TurnWidth-1:0]] <= reserve_entry;
-      if (retire_valid) begin
-        tail_q[retire_entry]       <= 1'b0;
-        next_valid_q[retire_entry] <= 1'b0;
-      end
+      tail_q       <= tail_q & ~retire_hot;
+      next_valid_q <= next_valid_q & ~retire_hot;
       if (alloc_valid) begin
         tail_q[alloc_entry]       <= 1'b1;
         next_valid_q[alloc_entry] <= 1'b0;
-        if (alloc_sleep) begin
-          tail_q[tail_idx]       <= 1'b0;
-          next_valid_q[tail_idx] <= 1'b1;
-          next_q[tail_idx]       <= alloc_entry;
+        for (int e = 0; e < Entries; e++) begin
+          if (alloc_sleep && tail_hit[e]) begin
+            tail_q[e]       <= 1'b0;
+            next_valid_q[e] <= 1'b1;
+            next_q[e]       <= alloc_entry;
+          end
         end
       end
       if (release_valid) victim_valid_q[release_entry] <= 1'b0;
@@ -336,6 +359,8 @@ module lse_hn_cam
   end
 
   always_ff @(posedge clk) begin
+    check_line_moved_q <= victim_line_q[vchk_entry] != vchk_line;
+    check_way_q        <= reserve_way_q[vchk_entry];
     if (alloc_valid) line_q[alloc_entry] <= alloc_line;
     if (claim_valid) victim_line_q[claim_entry] <= claim_line;
     if (reserve_take) begin

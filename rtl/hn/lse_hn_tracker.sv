@@ -194,6 +194,19 @@ module lse_hn_tracker
 
   assign new_is_pcrd = req_flit.opcode == REQ_PCRD_RETURN;
 
+  // LOWEST ENTRY
+  function automatic logic [Entries-1:0] lowest_entry(logic [Entries-1:0] bits);
+    logic [Entries-1:0] prefix = bits;
+    for (int unsigned step = 1; step < Entries; step *= 2) prefix |= prefix << step;
+    return bits & ~(prefix << 1);
+  endfunction
+
+  function automatic entry_t entry_index(logic [Entries-1:0] onehot);
+    entry_t index = '0;
+    for (int e = 0; e < Entries; e++) if (onehot[e]) index = index | entry_t'(e);
+    return index;
+  endfunction
+
   // FREE ENTRY
   // The next free entry is chosen a cycle ahead from registered state. The
   // admission settles late, so the lowest free entry is found both with and
@@ -208,33 +221,20 @@ module lse_hn_tracker
   entry_t               free_idx_q;
   logic                 alloc_fire;
   logic                 retire_fire;
-  entry_t               retire_idx;
+  logic   [Entries-1:0] retire_hot;
 
   always_comb begin
     free_vec = ~valid_q;
     free_vec[MaintEntry] = 1'b0;
-    if (retire_fire) free_vec[retire_idx] = 1'b1;
+    free_vec = free_vec | retire_hot;
     free_vec_taken = free_vec;
     free_vec_taken[free_idx_q] = 1'b0;
   end
 
-  always_comb begin
-    free_found       = 1'b0;
-    free_idx         = '0;
-    free_found_taken = 1'b0;
-    free_idx_taken   = '0;
-    // foreach walks from the left bound down, so the lowest free entry is kept
-    foreach (free_vec[e]) begin
-      if (free_vec[e]) begin
-        free_found = 1'b1;
-        free_idx   = entry_t'(e);
-      end
-      if (free_vec_taken[e]) begin
-        free_found_taken = 1'b1;
-        free_idx_taken   = entry_t'(e);
-      end
-    end
-  end
+  assign free_found       = free_vec != '0;
+  assign free_idx         = entry_index(lowest_entry(free_vec));
+  assign free_found_taken = free_vec_taken != '0;
+  assign free_idx_taken   = entry_index(lowest_entry(free_vec_taken));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,9 +246,40 @@ module lse_hn_tracker
     end
   end
 
+  // MAINTENANCE ENTRY
+  // A rebuild takes the allocation cycle from REQ ingress, whose head waits a
+  // cycle. The entry joins the CAM like a request and counts in no class.
+  //
+  // Admission, the allocation index and the line to compare see the rebuild
+  // through maint_take, which keeps the entry's free state in a register of
+  // its own. The stored request and the CAM's reservation ends load
+  // maint_alloc with some 200 inputs, and its buffering sat at the head of
+  // the admission and compare paths.
+  logic       maint_free_q;  // valid_q[MaintEntry] is low
+  logic       maint_take;
+  entry_t     alloc_idx;
+  entry_req_t maint_req;
+
+  assign maint_alloc = maint_start && !valid_q[MaintEntry];
+  assign maint_take  = maint_start && maint_free_q;
+  assign alloc_idx   = maint_take ? MaintEntry : free_idx_q;
+
+  always_comb begin
+    maint_req        = '0;
+    maint_req.line   = maint_line;
+    maint_req.opcode = REQ_CLEAN_INVALID;
+    maint_req.src_id = NodeId;
+  end
+
   // ADMISSION
-  logic admit;
-  logic stall;
+  logic   admit;
+  logic   stall;
+  class_t retire_class;
+
+  always_comb begin
+    retire_class = '0;
+    for (int e = 0; e < Entries; e++) if (retire_hot[e]) retire_class = retire_class | class_q[e];
+  end
 
   lse_hn_retry #(
       .NodeId    (NodeId),
@@ -259,13 +290,13 @@ module lse_hn_tracker
       .rst_n         (rst_n),
       .cfg_class_min (cfg_class_min),
       .trk_free_count(free_count),
-      .req_valid     (req_valid && !maint_alloc),
+      .req_valid     (req_valid && !maint_take),
       .req_flit      (req_flit),
       .req_admit     (admit),
       .req_stall     (stall),
       .req_bad_credit(req_bad_credit),
-      .retire_valid  (retire_fire && retire_idx != MaintEntry),
-      .retire_class  (class_q[retire_idx]),
+      .retire_valid  (retire_fire && !retire_hot[MaintEntry]),
+      .retire_class  (retire_class),
       .rsp_valid     (retry_rsp_valid),
       .rsp_flit      (retry_rsp_flit),
       .rsp_ready     (retry_rsp_ready),
@@ -276,23 +307,17 @@ module lse_hn_tracker
 
   // The class counts keep a free entry for every admission, and free_found_q
   // only matters after the reset.
-  assign alloc_fire = req_valid && !maint_alloc && !new_is_pcrd && admit && free_found_q;
-  assign req_pop = req_valid && !maint_alloc && !stall && (new_is_pcrd || !admit || free_found_q);
+  assign alloc_fire = req_valid && !maint_take && !new_is_pcrd && admit && free_found_q;
+  assign req_pop = req_valid && !maint_take && !stall && (new_is_pcrd || !admit || free_found_q);
 
-  // MAINTENANCE ENTRY
-  // A rebuild takes the allocation cycle from REQ ingress, whose head waits a
-  // cycle. The entry joins the CAM like a request and counts in no class.
-  entry_t     alloc_idx;
-  entry_req_t maint_req;
+  // CHECK RESULT ENTRY
+  // The result at L+7 is the check of L+6 one cycle on, so its entry is
+  // decoded a cycle early from the checked entry.
+  logic [Entries-1:0] vres_hot_q;
 
-  assign maint_alloc = maint_start && !valid_q[MaintEntry];
-  assign alloc_idx   = maint_alloc ? MaintEntry : free_idx_q;
-
-  always_comb begin
-    maint_req        = '0;
-    maint_req.line   = maint_line;
-    maint_req.opcode = REQ_CLEAN_INVALID;
-    maint_req.src_id = NodeId;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vres_hot_q <= Entries'(1);
+    else for (int e = 0; e < Entries; e++) vres_hot_q[e] <= vchk_entry == entry_t'(e);
   end
 
   // CAM
@@ -327,10 +352,10 @@ module lse_hn_tracker
       .entry_block_vb (block_vb_q),
       .entry_block_resv(block_resv_q),
       .entry_block_idx(block_idx_q),
-      .alloc_valid    (alloc_fire || maint_alloc),
+      .alloc_valid    (alloc_fire || maint_take),
       .alloc_maint    (maint_alloc),
       .alloc_entry    (alloc_idx),
-      .alloc_line     (maint_alloc ? maint_line : new_req.line),
+      .alloc_line     (maint_take ? maint_line : new_req.line),
       .alloc_sleep    (alloc_sleep),
       .alloc_block    (alloc_block),
       .alloc_block_vb (alloc_block_vb),
@@ -344,12 +369,14 @@ module lse_hn_tracker
       .claim_line     (vres_line),
       .release_valid  (release_fire),
       .release_entry  (release_idx),
+      .release_hot    (release_hot),
       .release_to_vb  (release_to_vb),
       .release_vb     (release_vb),
       .reserve_valid  (vres_valid && vres_busy && !vres_none),
       .reserve_entry  (vres_entry),
       .reserve_line   (vres_line),
       .reserve_way    (vres_way),
+      .result_hot     (vres_hot_q),
       .unreserve_valid(act.valid && !act.victim_pass && !act.vchk),
       .unreserve_entry(act.entry),
       .entry_waiting  (waiting_q),
@@ -359,8 +386,7 @@ module lse_hn_tracker
       .vb_valid       (vb_valid),
       .vb_line        (vb_line),
       .vb_free        (vb_free),
-      .retire_valid   (retire_fire),
-      .retire_entry   (retire_idx),
+      .retire_hot     (retire_hot),
       .wake_valid     (wake_valid),
       .wake_entry     (wake_entry),
       .entry_line     (),
@@ -374,19 +400,6 @@ module lse_hn_tracker
   logic vres_wait;
 
   assign vres_wait = vres_valid && (vres_busy || vres_none) && defer_valid;
-
-  // LOWEST ENTRY
-  function automatic logic [Entries-1:0] lowest_entry(logic [Entries-1:0] bits);
-    logic [Entries-1:0] prefix = bits;
-    for (int unsigned step = 1; step < Entries; step *= 2) prefix |= prefix << step;
-    return bits & ~(prefix << 1);
-  endfunction
-
-  function automatic entry_t entry_index(logic [Entries-1:0] onehot);
-    entry_t index = '0;
-    for (int e = 0; e < Entries; e++) if (onehot[e]) index = index | entry_t'(e);
-    return index;
-  endfunction
 
   // VICTIM RELEASE
   // One back-invalidation finishes per cycle at most, so the lowest is taken
@@ -448,16 +461,8 @@ module lse_hn_tracker
     end
   end
 
-  always_comb begin
-    retire_fire = 1'b0;
-    retire_idx  = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (done[e]) begin
-        retire_fire = 1'b1;
-        retire_idx  = entry_t'(e);
-      end
-    end
-  end
+  assign retire_fire = done != '0;
+  assign retire_hot  = lowest_entry(done);
 
   // RESPONSE EGRESS
   logic   rsp_pick_valid;
@@ -503,6 +508,7 @@ module lse_hn_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q       <= '0;
+      maint_free_q  <= 1'b1;
       class_q       <= '0;
       sleep_q       <= '0;
       blocked_q     <= '0;
@@ -534,13 +540,16 @@ module lse_hn_tracker
       alloc_count_q <= '0;
     end else begin
       alloc_count_q <= alloc_count_q + CountWidth'(alloc_fire) -
-          CountWidth'(retire_fire && retire_idx != MaintEntry);
+          CountWidth'(retire_fire && !retire_hot[MaintEntry]);
 
       // retire and wake
-      if (retire_fire) begin
-        valid_q[retire_idx]       <= 1'b0;
-        sf_excl_q[retire_idx]     <= '0;
-        vic_claimed_q[retire_idx] <= 1'b0;
+      if (retire_hot[MaintEntry]) maint_free_q <= 1'b1;
+      for (int e = 0; e < Entries; e++) begin
+        if (retire_hot[e]) begin
+          valid_q[e]       <= 1'b0;
+          sf_excl_q[e]     <= '0;
+          vic_claimed_q[e] <= 1'b0;
+        end
       end
       if (wake_valid) begin
         sleep_q[wake_entry]     <= 1'b0;
@@ -626,8 +635,10 @@ module lse_hn_tracker
         vpass_done_q[act.entry] <= 1'b1;
       end
       if (act.valid && !act.victim_pass && !act.vchk) waiting_q[act.entry] <= 1'b0;
-      if (vres_valid) waiting_q[vres_entry] <= vres_busy || vres_none;
-      if (retire_fire) waiting_q[retire_idx] <= 1'b0;
+      for (int e = 0; e < Entries; e++) begin
+        if (vres_valid && vres_hot_q[e]) waiting_q[e] <= vres_busy || vres_none;
+        if (retire_hot[e]) waiting_q[e] <= 1'b0;
+      end
       if (act.valid && !act.victim_pass) begin
         if (!act.vchk) in_pass_q[act.entry] <= 1'b0;
         if (act.install) install_q[act.entry] <= 1'b1;
@@ -651,26 +662,29 @@ module lse_hn_tracker
           vb_q[act.entry]     <= vb_alloc_idx;
         end
       end
-      if (vres_valid) begin
-        in_pass_q[vres_entry]   <= 1'b0;
-        pass_req_q[vres_entry]  <= !vres_wait;
-        pass_kind_q[vres_entry] <= PASS_DECIDE;
-        if (vres_wait) begin
-          defer_q[vres_entry]     <= 1'b1;
-          block_idx_q[vres_entry] <= defer_entry;
-        end
-        if (vres_none) begin
-          sf_excl_q[vres_entry] <= '0;
-        end else if (vres_busy) begin
-          sf_excl_q[vres_entry][vres_way] <= 1'b1;
-        end else begin
-          vic_claimed_q[vres_entry] <= 1'b1;
-          vic_way_q[vres_entry]     <= vres_way;
+      for (int e = 0; e < Entries; e++) begin
+        if (vres_valid && vres_hot_q[e]) begin
+          in_pass_q[e]   <= 1'b0;
+          pass_req_q[e]  <= !vres_wait;
+          pass_kind_q[e] <= PASS_DECIDE;
+          if (vres_wait) begin
+            defer_q[e]     <= 1'b1;
+            block_idx_q[e] <= defer_entry;
+          end
+          if (vres_none) begin
+            sf_excl_q[e] <= '0;
+          end else if (vres_busy) begin
+            sf_excl_q[e][vres_way] <= 1'b1;
+          end else begin
+            vic_claimed_q[e] <= 1'b1;
+            vic_way_q[e]     <= vres_way;
+          end
         end
       end
 
       // allocation
-      if (alloc_fire || maint_alloc) begin
+      if (alloc_fire || maint_take) begin
+        if (alloc_idx == MaintEntry) maint_free_q <= 1'b0;
         valid_q[alloc_idx]       <= 1'b1;
         class_q[alloc_idx]       <= class_t'(req_flit.qos[QosWidth-1-:ClassWidth]);
         sleep_q[alloc_idx]       <= alloc_sleep;
@@ -696,7 +710,7 @@ module lse_hn_tracker
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_fire || maint_alloc) req_q[alloc_idx] <= maint_alloc ? maint_req : new_req;
+    if (alloc_fire || maint_take) req_q[alloc_idx] <= maint_alloc ? maint_req : new_req;
   end
 
 endmodule
