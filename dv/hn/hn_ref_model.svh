@@ -327,22 +327,29 @@ class hn_ref_model;
   endfunction
 
   // MEMORY WRITES
-  // Data written to memory must be a value the line has held.
+  // Data written to memory must be a value the line has held. The values the
+  // line may hold now are matched before the history, because with many
+  // writes in flight they can outnumber the places of the history.
+  function bit same_written(line_data_t held, line_poison_t held_poison, line_data_t data,
+                            line_be_t be, line_poison_t poison);
+    for (int g = 0; g < 8; g++) begin
+      if (be[8*g+:8] == 0 || poison[g]) continue;
+      if (held_poison[g]) return 0;
+      for (int b = 8 * g; b < 8 * g + 8; b++) if (be[b] && data[8*b+:8] !== held[8*b+:8]) return 0;
+    end
+    return 1;
+  endfunction
+
   function bit known_value(line_addr_t line, line_data_t data, line_be_t be, line_poison_t poison);
     hn_line_record rec = get(line);
     hn_cand_t all[$];
+    bit held_now = 0;
     closure(rec, all);
+    foreach (all[i]) if (same_written(all[i].data, all[i].poison, data, be, poison)) held_now = 1;
     foreach (all[i]) remember(rec, all[i].data, all[i].poison);
-    foreach (rec.history[i]) begin
-      bit match = 1;
-      for (int g = 0; g < 8; g++) begin
-        if (be[8*g+:8] == 0 || poison[g]) continue;
-        if (rec.history_poison[i][g]) match = 0;
-        for (int b = 8 * g; b < 8 * g + 8; b++)
-        if (be[b] && data[8*b+:8] !== rec.history[i][8*b+:8]) match = 0;
-      end
-      if (match) return 1;
-    end
+    if (held_now) return 1;
+    foreach (rec.history[i])
+    if (same_written(rec.history[i], rec.history_poison[i], data, be, poison)) return 1;
     return 0;
   endfunction
 
