@@ -327,11 +327,20 @@ module lse_io_home_axi
   logic rd_fire;
   logic [SlotWidth-1:0] slot;
 
+  // Each region's job is formed from its candidate before the grant, which
+  // then picks one with an AND-OR, as for the entry itself.
+  w_job_t [Regions-1:0] candidate_job;
+
   always_comb begin
-    job_in.index = issue_index;
-    job_in.two_beats = (issue_entry.size >= 3'd6);
-    job_in.first_beat = issue_entry.addr[5];
-    job_in.lanes = job_in.two_beats ? '1 : container_lanes(issue_entry.addr[4:0], issue_entry.size);
+    job_in = '0;
+    for (int unsigned r = 0; r < Regions; r++) begin
+      candidate_job[r].index = candidate[r];
+      candidate_job[r].two_beats = (candidate_entry[r].size >= 3'd6);
+      candidate_job[r].first_beat = candidate_entry[r].addr[5];
+      candidate_job[r].lanes = candidate_job[r].two_beats ? '1 :
+          container_lanes(candidate_entry[r].addr[4:0], candidate_entry[r].size);
+      if (issue_grant[r]) job_in = job_in | candidate_job[r];
+    end
   end
 
   lse_fifo #(

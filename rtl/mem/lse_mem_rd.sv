@@ -128,10 +128,21 @@ module lse_mem_rd
       .advance(ar_issue)
   );
 
+  // The grant is one-hot, so the line and QoS are an OR of the granted slot's,
+  // which keeps the index encode out of the address path.
+  line_addr_t ar_sel_line;
+  qos_t       ar_sel_qos;
+
   always_comb begin
     ar_sel_index = '0;
+    ar_sel_line  = '0;
+    ar_sel_qos   = '0;
     for (int i = 0; i < ReadSlots; i++) begin
-      if (ar_grant[i]) ar_sel_index |= ReadIndexWidth'(i);
+      if (ar_grant[i]) begin
+        ar_sel_index |= ReadIndexWidth'(i);
+        ar_sel_line  |= slot_line_q[i];
+        ar_sel_qos   |= slot_qos_q[i];
+      end
     end
   end
 
@@ -146,17 +157,19 @@ module lse_mem_rd
     end
   end
 
+  // The beat is loaded whenever the channel has room, so the enable does not
+  // wait on the arbiter. With no request the beat is not valid.
   always_ff @(posedge clk) begin
-    if (ar_issue) begin
+    if (ar_space) begin
       ar_q.id <= AxiIdWidth'(ar_sel_index);
-      ar_q.addr <= {slot_line_q[ar_sel_index], LineOffsetWidth'(0)};
+      ar_q.addr <= {ar_sel_line, LineOffsetWidth'(0)};
       ar_q.len <= 8'd1;
       ar_q.size <= 3'd5;
       ar_q.burst <= AxiBurstIncr;
       ar_q.lock <= 1'b0;
       ar_q.cache <= 4'b0011;
       ar_q.prot <= 3'b000;
-      ar_q.qos <= slot_qos_q[ar_sel_index];
+      ar_q.qos <= ar_sel_qos;
     end
   end
 
