@@ -3,13 +3,14 @@ include syn/pnr/blocks.mk
 PNR_DIR := $(abspath $(BUILD_DIR)/pnr)
 PNR_SYN_DIR := $(BUILD_DIR)/syn_pnr
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
-PNR_THREADS ?= 2
+PNR_JOBS ?= 1
+PNR_THREADS ?= $(shell nproc)
 
 # A block is its unit synthesized again at the block's sizes, with the inner
 # stages that guide the equivalence check of the routed netlist.
 pnr_unit = $(or $($(1)_UNIT),$(1))
 pnr_top = $($(call pnr_unit,$(1))_TOP)
-pnr_syn = $(PNR_SYN_DIR)/$(call pnr_unit,$(1))
+pnr_syn = $(PNR_SYN_DIR)/$(1)
 pnr_params = $(filter-out $(foreach size,$($(1)_SIZES),$(firstword $(subst =, ,$(size)))=%),$($(call pnr_unit,$(1))_PARAMS)) $($(1)_SIZES)
 pnr_results = $(PNR_DIR)/results/asap7/$(1)/base
 
@@ -33,15 +34,13 @@ pnr_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile
 
 # EVERY BLOCK
 # Each block and its check run even if an earlier one failed. PNR_BLOCKS given
-# on the command line lays out those blocks alone, in its order.
+# on the command line lays out those blocks alone. PNR_JOBS blocks run at once,
+# each on PNR_THREADS threads.
 pnr: platform-check
 	@$(foreach block,$(PNR_BLOCKS),$(if $(call pnr_top,$(block)),,\
 	  echo "pnr: $(block) is not a unit of syn/units.mk"; exit 1;)) true
 	@failed=0; \
-	for block in $(PNR_BLOCKS); do \
-	  $(MAKE) --no-print-directory pnr-$$block || failed=1; \
-	  $(MAKE) --no-print-directory equiv-pnr-$$block || failed=1; \
-	done; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-check-,$(PNR_BLOCKS)) || failed=1; \
 	python3 tools/pnr_summary.py table $(PNR_DIR) $(PNR_BLOCKS) | tee $(PNR_DIR)/table.txt; \
 	exit $$failed
 
@@ -49,7 +48,13 @@ pnr: platform-check
 # The netlist and constraints are handed in as the flow's synthesis results,
 # and make is told not to remake them, so the flow's own synthesis never runs.
 define pnr_block
-.PHONY: pnr-$(1) pnr-report-$(1) synth-pnr-$(1) equiv-pnr-$(1)
+.PHONY: pnr-check-$(1) pnr-$(1) pnr-report-$(1) synth-pnr-$(1) equiv-pnr-$(1)
+
+pnr-check-$(1):
+	@status=0; \
+	$$(MAKE) --no-print-directory pnr-$(1) || status=1; \
+	$$(MAKE) --no-print-directory equiv-pnr-$(1) || status=1; \
+	exit $$$$status
 
 # The synthesis script alone, without the hold repair and the unit summary
 # of make synth: layout repairs hold after its clock tree.
