@@ -23,7 +23,9 @@ PNR_EQ_BUDGET_S ?= 1800
 # of the tree, and the spread of the others is paid at the ports in hold.
 PNR_CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -max_skew 40
 
-pnr_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
+# The flow runs its steps in order, whatever jobs and keep-going this make was
+# given, because some steps leave files that the next step's rules need.
+pnr_flow = $(MAKE) -j1 -S --no-print-directory -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR) \
   LSE_PNR_BLOCK=$(1) LSE_PNR_TOP=$(call pnr_top,$(1)) \
   LSE_PNR_NETLIST=$(abspath $(call pnr_syn,$(1))/$(call pnr_top,$(1)).v) \
