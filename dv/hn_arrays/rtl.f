@@ -1,5 +1,6 @@
 rtl/common/lse_pkg.sv
 rtl/common/lse_secded_pkg.sv
+rtl/hn/lse_hn_pkg.sv
 rtl/common/lse_secded_enc.sv
 rtl/common/lse_secded_dec.sv
 rtl/common/lse_ram_sp.sv
