@@ -49,6 +49,8 @@ pnr: platform-check
 # ONE BLOCK
 # The netlist and constraints are handed in as the flow's synthesis results,
 # and make is told not to remake them, so the flow's own synthesis never runs.
+# The databases of the steps before the final one are deleted once the block
+# is reported, because a slice leaves some 13 GB of them.
 define pnr_block
 .PHONY: pnr-check-$(1) pnr-$(1) pnr-report-$(1) synth-pnr-$(1) equiv-pnr-$(1)
 
@@ -91,6 +93,7 @@ pnr-$(1): synth-pnr-$(1)
 	  $$(call pnr_flow,$(1)) -o $$(call pnr_results,$(1))/1_2_yosys.v -o $$(call pnr_results,$(1))/1_2_yosys.sdc \
 	  finish > $$(PNR_DIR)/flow_$(1).log 2>&1 || status=$$$$?; \
 	$$(MAKE) --no-print-directory pnr-report-$(1) || status=1; \
+	find $$(call pnr_results,$(1)) -name '[1-5]_*.odb' -delete; \
 	exit $$$$status
 
 # Slack per corner and unrouted nets of the routed design, then the summary,
