@@ -148,8 +148,10 @@ module lse_misc_dvm #(
   logic [Entries-1:0] snoop_request;
   logic [Entries-1:0] comp_grant;
   logic [Entries-1:0] comp_request;
-  node_id_t send_tgt;
+  logic [Clusters-1:0] send_vector;
+  logic [Clusters-1:0] send_onehot;
   logic [EntryIndexWidth-1:0] snoop_entry;
+  logic [ClusterIndexWidth-1:0] snoop_cluster;
   logic snoop_fire;
   logic comp_fire;
 
@@ -216,35 +218,21 @@ module lse_misc_dvm #(
   // A snoop carries the payload, a Comp the requester's identity.
   assign unused_info = ^{snoop_info.src_id, snoop_info.txn_id, comp_info.addr};
 
-  // Each entry keeps its next cluster, the lowest one left to snoop, and
-  // that cluster's node ID in registers beside its to-send vector, so the
-  // granted snoop is only picked here.
-  logic [Entries-1:0][Clusters-1:0] next_onehot_q;
-  node_id_t [Entries-1:0] next_tgt_q;
-  logic [Entries-1:0][Clusters-1:0] send_left;
-
-  function automatic logic [Clusters-1:0] lowest_cluster(input logic [Clusters-1:0] clusters);
-    return clusters & (~clusters + 1'b1);
-  endfunction
-
-  function automatic node_id_t cluster_node(input logic [Clusters-1:0] onehot);
-    cluster_node = '0;
-    for (int unsigned c = 0; c < Clusters; c++) begin
-      if (onehot[c]) cluster_node = cluster_node | ClusterIds[c];
-    end
-  endfunction
-
   always_comb begin
-    send_tgt    = '0;
+    send_vector = '0;
     snoop_entry = '0;
     snoop_info  = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      send_left[e] = to_send_q[e] & ~next_onehot_q[e];
       if (snoop_grant[e]) begin
-        send_tgt    = next_tgt_q[e];
+        send_vector = to_send_q[e];
         snoop_entry = EntryIndexWidth'(e);
         snoop_info  = info_q[e];
       end
+    end
+    send_onehot   = send_vector & (~send_vector + 1'b1);
+    snoop_cluster = '0;
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      if (send_onehot[c]) snoop_cluster = ClusterIndexWidth'(c);
     end
   end
 
@@ -254,7 +242,7 @@ module lse_misc_dvm #(
   always_comb begin
     dvm_egress_snp = '0;
     dvm_egress_snp.qos = snoop_info.qos;
-    dvm_egress_snp.tgt_id = send_tgt;
+    dvm_egress_snp.tgt_id = ClusterIds[snoop_cluster];
     dvm_egress_snp.src_id = NodeId;
     dvm_egress_snp.txn_id = txn_id_t'(snoop_entry);
     dvm_egress_snp.opcode = SNP_DVM_OP;
@@ -286,23 +274,15 @@ module lse_misc_dvm #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      to_send_q     <= '0;
-      next_onehot_q <= '0;
-      next_tgt_q    <= '0;
-      pending_q     <= '0;
+      to_send_q <= '0;
+      pending_q <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         if (start_broadcast[e]) begin
-          to_send_q[e]     <= cp_mn_in_domain;
-          next_onehot_q[e] <= lowest_cluster(cp_mn_in_domain);
-          next_tgt_q[e]    <= cluster_node(lowest_cluster(cp_mn_in_domain));
-          pending_q[e]     <= cp_mn_in_domain;
+          to_send_q[e] <= cp_mn_in_domain;
+          pending_q[e] <= cp_mn_in_domain;
         end else begin
-          if (snoop_fire && snoop_grant[e]) begin
-            to_send_q[e]     <= send_left[e];
-            next_onehot_q[e] <= lowest_cluster(send_left[e]);
-            next_tgt_q[e]    <= cluster_node(lowest_cluster(send_left[e]));
-          end
+          if (snoop_fire && snoop_grant[e]) to_send_q[e] <= to_send_q[e] & ~send_onehot;
           if (rsp_entry_onehot_q[e]) pending_q[e] <= pending_q[e] & ~rsp_cluster_onehot_q;
         end
       end
