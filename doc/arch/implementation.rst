@@ -50,7 +50,8 @@ Targets
      - ``build/syn/equiv_xp/``
    * - ``make pnr``
      - places and routes every block of ``syn/pnr/blocks.mk``, or those of
-       ``PNR_BLOCKS`` given on the command line, one after another, checks
+       ``PNR_BLOCKS`` given on the command line, one after another
+       (``PNR_JOBS`` at once if given), checks
        each routed netlist against its RTL and prints one table with the
        figures, run times and hold buffers of each; fails on a missing
        figure, a DRC, an unrouted net, a negative slack or a check that is
@@ -288,9 +289,10 @@ are met. We want 150 ps of setup in every unit and in the whole small
 build, because placement and routing take about that much. The area
 includes the macros.
 
-Every row comes from one ``make synth`` run of commit ``8b9e1b0``, whose RTL
-is unchanged since ``52186d6``, with four threads on a machine of eight
-cores shared with other runs.
+Every row comes from one plain ``make synth`` run of commit ``9b31475``,
+whose RTL is that of this tree, on a clean clone, with four threads on a
+machine of eight cores shared with a layout run and a CI run. It passed in
+71.6 minutes, the large build included (Large build).
 
 .. list-table::
    :header-rows: 1
@@ -361,15 +363,15 @@ cores shared with other runs.
      - 9.0
      - pass
    * - ``lse_mem_port``
-     - 72,080
-     - 12,320
+     - 72,012
+     - 12,315
      - 17,012
      - 12
-     - 376.4
-     - 270
-     - 922.6
+     - 412.2
+     - 342
+     - 880.1
      - -10.2
-     - 862
+     - 864
      - 12.1
      - 8.4
      - pass
@@ -400,30 +402,30 @@ cores shared with other runs.
      - 10.6
      - pass (setup under 150 ps)
    * - ``lse_hn_slice_small``
-     - 331,205
-     - 360,300
-     - 67,221
+     - 337,811
+     - 361,235
+     - 70,040
      - 162
-     - 146.9
-     - 6
-     - 739.8
-     - 3.0
+     - 165.0
+     - 91
+     - 928.9
+     - 6.2
      - 0
      - 10.3
-     - 3.0
-     - pass (setup under 150 ps)
+     - 6.2
+     - pass
    * - ``lse_hn_slice_large``
-     - 409,429
-     - 612,973
-     - 83,478
+     - 422,676
+     - 614,331
+     - 86,392
      - 198
-     - 189.5
-     - 0
-     - 579.7
-     - 4.4
+     - 190.6
+     - 22
+     - 864.2
+     - 7.4
      - 0
      - 10.3
-     - 4.4
+     - 7.4
      - pass
    * - ``lse_hn_atomic``
      - 15,179
@@ -465,70 +467,78 @@ cores shared with other runs.
      - 1.0
      - pass
    * - ``lse_io_home``
-     - 34,749
-     - 5,436
+     - 35,359
+     - 5,481
      - 6,468
      - 7
-     - 213.7
-     - 200
-     - 873.8
+     - 344.7
+     - 58
+     - 834.9
      - -1.6
      - 64
      - 22.9
      - 1.2
      - pass
    * - ``lse_noc_small``
-     - 1,737,719
-     - 890,431
-     - 380,018
+     - 1,709,609
+     - 887,112
+     - 376,833
      - 391
-     - 91.3
-     - 18
-     - 699.7
-     - -10.2
-     - 5,194
-     - 16.6
+     - 154.9
+     - 81
+     - 874.5
+     - -11.1
+     - 5,279
+     - 16.3
      - 8.2
-     - pass (setup under 150 ps)
+     - pass
 
 The worst misses of the hold before the repair lie on the write pins of
 the register file macros, which a flop drives through one inverter: the
 platform gives each macro one timing view, with a hold time of 50 ps at
-every corner. The repaired netlists of the memory port and the I/O home were
-proved equal to their RTL (``make equiv-unit-lse_mem_port``, ``make
-equiv-unit-lse_io_home``). That of the small I/O bridge was not: the check
-left the same three compare points undecided when its 1,800 s budget ran
-out, on the repaired netlist and on the netlist before the repair alike
-(``make equiv-unit-lse_io_bridge_small``, the latter with ``EQ_NETLIST``).
-The other units' repaired netlists were not checked. Layout repairs hold again after its clock tree,
-from a netlist synthesized without this repair.
+every corner. The repaired netlists of this table were checked against
+their RTL unit by unit (``make equiv-unit-<unit>``, two threads, 1,800 s
+budget each). Ten are proved equal: both crosspoints (67 s and 19 s), both
+misc nodes (seconds each), the small cluster port (182 s), the memory port
+(85 s), the far-atomic unit (7 s), the I/O home (52 s), the large I/O
+bridge (175 s) and the large slice (391 s). Three gave no answer within the
+budget: the small I/O bridge with three compare points left, the large
+cluster port with seven, and the small slice, where no relation between the
+registers was found. The small build's netlist was not checked. The misc
+nodes and the large cluster port were checked on the netlists of commit
+``9b31475``, the others on those of commit ``ecbdd73``, which for these
+units are the same as those of ``9b31475`` byte for byte, against the same
+RTL (the crosspoints and the small cluster port were proved on both).
+Layout repairs hold again after its clock tree, from a netlist synthesized
+without this repair.
 
-Setup misses 150 ps in these places:
+Setup misses 150 ps in one unit: ``lse_misc_node_large`` (63.1 ps), from the
+DVM table's send flags (``u_dvm.to_send_q``) through a priority chain over
+the clusters into the egress SNP register (``u_egress.snp_q``). The whole
+small build meets by 154.9 ps, from the read pointer of a cluster port's
+request FIFO into its request table, 23 levels.
 
-- ``lse_noc_small`` (91.3 ps), from the maintenance entry's valid flag in
-  the tracker of the slice at port 1 of crosspoint 0
-  (``u_req_side.u_tracker.valid_q[63]``) into the CAM's next valid flags
-  (``u_cam.next_valid_q``), 29 levels.
-- ``lse_hn_slice_small`` (146.9 ps), from the retry unit's consume flag
-  (``u_req_side.u_tracker.u_retry.consume_q``) into a grant queue count, 42
-  levels.
-- ``lse_misc_node_large`` (63.1 ps), from the DVM table's send flags
-  (``u_dvm.to_send_q``) through a priority chain over the clusters into the
-  egress SNP register (``u_egress.snp_q``).
-
-The large slice alone meets by 189.5 ps, from the maintenance entry's valid
-flag into the tracker's next free entry (``u_tracker.free_idx_q``), 53
-levels. The slices of the large build are synthesized again as boxes of
-``make synth-large`` with their own node IDs and slice index, and there they
-give other figures (Large build).
+Registering each DVM entry's next cluster and its node ID (commit
+``ecbdd73``) took ``lse_misc_node_large`` to 234.9 ps and
+``lse_misc_node_small`` to 222.9 ps, and the netlists above were proved
+equal to that RTL (``make equiv-unit-<unit>`` with ``EQ_NETLIST``). In the
+same ``make synth`` run the whole small build missed setup by 162.7 ps, in
+slice 1 from the write-back unit's victim result register
+(``u_req_side.u_pipe.u_decide.u_wb.vres_q``) into the tracker's pass
+requests, 24 levels, though no slice line had changed; the flop and the
+first six cells, each driving 30 to 155 loads, took 1,850 ps of it. The change was
+taken back (commit ``3b407e8``), and the path remains the small build's
+weak point.
 
 The synthesis tool builds each unit for the clock and trades all spare time
 for area, aiming at its own estimate of the layout rather than at the wire
 model. The setup figure of a path therefore moves by up to about 200 ps
 between runs of like RTL, and a path that meets in its unit alone can miss
-in the whole small build or in another box of the same unit. The eight
-slice boxes of the large build, which differ only in their node IDs and
-slice index, gave setups from -37.4 ps to 189.5 ps (Large build).
+in the whole small build or in another box of the same unit. In the whole
+small build a path also loses some 250 to 400 ps against its unit alone,
+because wires are estimated from the area of the whole design. The slices
+are synthesized again as boxes of ``make synth-large`` with their own node
+IDs and slice index, and there they give other figures (Large build).
 
 Paths reworked in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -577,9 +587,9 @@ otherwise.
 - The slice's address map folds the stripe bits in balanced parity trees,
   and the memory request pick is registered before its two stages. A memory
   request leaves a cycle later, and hits are not affected.
-- An urgent walker pass blocks the pass pick after the arbiter, the pass
+- An urgent walker pass blocks the pass pick after the arbiter, and the pass
   held in the issue register is left out of the next round by its
-  registered one-hot grant, and the one-hot pick is an OR in groups of 16.
+  registered one-hot grant.
 - The maintenance entry's start is registered. A start one cycle late is
   safe, because the walker's poison wait also waits for the allocation.
 - The filter write-back registers the decision's write and the double-bit
@@ -592,6 +602,33 @@ otherwise.
   maintenance allocation flag, where it used to test the end of the
   reservation, which carries the valid flag.
 
+- The snoop engine counts a snoop data beat a cycle after it leaves the
+  DAT queue, whose pop waits on the data unit's slot. The entry's wait flag
+  stays up meanwhile, so a snoop completes a cycle later.
+- The slice records ingress parity and protocol errors a cycle after their
+  flit leaves its queue, and the pipeline sees ``cp_hn_isolate`` a cycle
+  after the port raises it. Answers made by proxy for an isolated cluster
+  come over the mesh later than that. The walker, which starts the purge,
+  takes the port directly.
+- The filter array finds the clean hit way and its vector word, and the
+  first free, LOST and pending ways, at L+3 beside its compare, and the
+  decision reads them from registers.
+- The pass pick is a balanced OR tree. An OR in groups of 16, written as a
+  loop, had been built as a chain through every requester.
+- The data side takes the line and keep flag of an array read from the early
+  victim read, not from the decision.
+- The retry unit forms its queue pushes, owed counts and class counts per
+  class and picks them by the early grant flags, because a RetryAck and a
+  grant never share a cycle.
+- The tracker registers a one-hot copy of the victim check's entry a cycle
+  ahead, and the CAM compares the checked line and way with the entry's
+  reservation at L+6. Retirement and the victim release are one-hot, the
+  free entry search is a prefix OR, and a light copy of the maintenance
+  entry's free flag drives admission and allocation.
+- The memory port picks the line of the granted read slot by an OR of the
+  one-hot grant and loads its AR register whenever the channel has room.
+  The I/O home forms each region's write job before the grant.
+
 A bank of the large slice's data array spans two rows of macros, and it is
 built as two RAMs with their own address and enable, so that no gate drives
 the address pins of all 30 macros.
@@ -599,8 +636,7 @@ the address pins of all 30 macros.
 Layout
 ~~~~~~
 
-The blocks of ``syn/pnr/blocks.mk``, every unit shape of the small build and
-the middle crosspoint of the large one, are laid out with one flow config
+The blocks of ``syn/pnr/blocks.mk`` are laid out with one flow config
 (``syn/pnr/config.mk``) and one SDC (``syn/lse.sdc``). ``make pnr-<block>``
 synthesizes the block again at its sizes and hands the netlist to the flow,
 which runs floorplan, macro placement, placement, clock tree, global and
@@ -611,16 +647,25 @@ Port buffers are left out, because every port faces a register in the next
 unit. Cores are kept at half use, and at 45% for the slice, whose area is
 three quarters macros.
 
-Blocks are laid out whole at the sizes of ``syn/units.mk`` where the layout
-fits in the time of a release run. This held for both crosspoints, the
-cluster port, the memory port and the I/O bridge, although all of them are
-past 40,000 cells. The slice is past 300,000 cells at full size and still
-past 200,000 with a smaller tracker, because most of its logic is data
-buffers, queues and ECC, which no size parameter reaches. It is laid out at
-reduced sizes (16 tracker entries, 256 filter sets and 128 cache sets,
-otherwise slice 0 of the small build), where every array that sits in
-macros at full size still does: 108 ``fakeram7_128x64``, 24
-``fakeram7_256x256`` and 12 ``fakeregfile_32x46``.
+The blocks are the units at the parameters each build gives them: the
+cluster port, the misc node, the I/O bridge and the slice of each build,
+the corner crosspoint of the small build, the middle crosspoint of the large
+one, the memory port and the I/O home. The far-atomic ALU is laid out inside
+each slice. Blocks are laid out whole at the sizes of ``syn/units.mk`` where
+the layout fits in the time of a release run. This held for every block but
+the slices, although the crosspoints, cluster ports, memory port and I/O
+bridges are past 40,000 cells.
+
+The slices are laid out at reduced sizes, as slice 0 of each build with 256
+filter sets (an eighth) and 128 cache sets (a quarter of the small build's,
+an eighth of the large build's), where every array that sits in macros at
+full size still does. Most of a slice's logic is data buffers, queues,
+ECC and its 64-entry tracker, which the set counts do not reach, so the
+reduced slices are still past 400,000 cells. The tracker keeps its 64
+entries. Entry numbers are six bits wide, and a smaller tracker is read
+past its end wherever a number is not checked. The reference then holds an
+unknown value that no netlist matches at every power-up state, and the
+equivalence check of a 16-entry slice found no answer.
 
 Macro pins
 ^^^^^^^^^^
@@ -672,29 +717,12 @@ register files get the blockage.
 Results
 ^^^^^^^
 
-Each row names the commit of the RTL it was laid out from. Every block but
-the slice was laid out again from ``93d99c4``. The RTL had changed in these
-ways since the earlier layouts:
-
-- The cluster port was split into its request path, its control and its
-  upstream side (``lse_cp_req_path``, ``lse_cp_control`` and
-  ``lse_cp_upstream``), and the write side of the memory port into
-  ``lse_mem_wr_data`` and ``lse_mem_wr_rsp``. Their behaviour was kept.
-- The misc node poisons the data it returns for an atomic at an unmapped
-  address.
-- The splitter of the I/O bridge hands on the first and last byte of each
-  run, and its allocator takes the request size from its stage registers
-  (``c98465a``).
-- The crosspoints lost an internal output that nothing read. The I/O home
-  and the common library changed only in comments and formatting, apart from
-  two unused package constants. These blocks were laid out again as well, so
-  that every row but the slice's comes from one tree, with the macro step
-  and with the synthesis stages in the check.
-
-Every block laid out again met setup and hold at both corners, with no
-router DRC violation and no unrouted net, and every routed netlist was
-proved equal to its RTL. Both crosspoints came out with the same cells,
-area and slacks as in their earlier layouts.
+Every row comes from one plain ``make pnr`` on a clean clone of commit
+``9b31475``, whose RTL is that of this tree: one block at a time on eight
+threads, on a machine of eight cores shared with a synthesis run and a CI
+run. It passed in 65.4 minutes. Every block met setup and hold at both
+corners, with no router DRC violation and no unrouted net, and every routed
+netlist was proved equal to its RTL.
 
 .. list-table::
    :header-rows: 1
@@ -711,93 +739,9 @@ area and slacks as in their earlier layouts.
      - router DRC
      - unrouted nets
      - equivalence (``make equiv-pnr-<block>``)
-   * - ``lse_xp_middle``
-     - full
-     - ``93d99c4``
-     - 106,546
-     - 14,702.4
-     - 1,366.5
-     - 1,763.5
-     - 8.5
-     - 8.9
-     - 0
-     - 0
-     - equivalent
-   * - ``lse_xp_corner``
-     - full
-     - ``93d99c4``
-     - 132,647
-     - 18,148.8
-     - 1,247.1
-     - 1,711.3
-     - 8.9
-     - 11.2
-     - 0
-     - 0
-     - equivalent
-   * - ``lse_cluster_port_small``
-     - full
-     - ``2d2d2e4``
-     - 93,684
-     - 13,360.3
-     - 1,140.2
-     - 1,659.8
-     - 7.7
-     - 5.9
-     - 0
-     - 0
-     - equivalent
-   * - ``lse_hn_slice_reduced``
-     - reduced
-     - ``f6d3cf4``
-     - 280,942
-     - 143,962.0
-     - 739.9
-     - 1,462.2
-     - 45.5
-     - 13.8
-     - 0
-     - 0
-     - not proved (see below)
-   * - ``lse_mem_port``
-     - full
-     - ``a59e9eb``
-     - 82,528
-     - 13,221.7
-     - 1,007.7
-     - 1,582.9
-     - 13.9
-     - 14.0
-     - 0
-     - 0
-     - equivalent
-   * - ``lse_io_bridge_small``
-     - full
-     - ``93d99c4``
-     - 154,125
-     - 23,174.7
-     - 1,237.3
-     - 1,790.7
-     - 15.1
-     - 13.9
-     - 0
-     - 0
-     - equivalent
-   * - ``lse_io_home``
-     - full
-     - ``93d99c4``
-     - 39,761
-     - 5,886.5
-     - 969.5
-     - 1,113.0
-     - 12.7
-     - 8.5
-     - 0
-     - 0
-     - equivalent
    * - ``lse_misc_node_small``
      - full
-     - ``93d99c4``
+     - ``9b31475``
      - 7,583
      - 1,044.4
      - 1,533.1
@@ -807,19 +751,148 @@ area and slacks as in their earlier layouts.
      - 0
      - 0
      - equivalent
+   * - ``lse_misc_node_large``
+     - full
+     - ``9b31475``
+     - 10,092
+     - 1,408.4
+     - 1,145.4
+     - 1,812.3
+     - 9.3
+     - 11.8
+     - 0
+     - 0
+     - equivalent
+   * - ``lse_io_home``
+     - full
+     - ``9b31475``
+     - 40,391
+     - 5,931.3
+     - 1,019.2
+     - 1,138.1
+     - 15.1
+     - 8.3
+     - 0
+     - 0
+     - equivalent
+   * - ``lse_mem_port``
+     - full
+     - ``9b31475``
+     - 82,552
+     - 13,180.9
+     - 1,024.8
+     - 1,596.6
+     - 12.6
+     - 11.2
+     - 0
+     - 0
+     - equivalent
+   * - ``lse_cluster_port_small``
+     - full
+     - ``9b31475``
+     - 93,684
+     - 13,360.3
+     - 1,140.2
+     - 1,659.8
+     - 7.7
+     - 5.9
+     - 0
+     - 0
+     - equivalent
+   * - ``lse_cluster_port_large``
+     - full
+     - ``9b31475``
+     - 96,064
+     - 13,866.1
+     - 1,054.8
+     - 1,638.8
+     - 11.5
+     - 10.1
+     - 0
+     - 0
+     - equivalent
+   * - ``lse_io_bridge_small``
+     - full
+     - ``9b31475``
+     - 154,125
+     - 23,174.7
+     - 1,237.3
+     - 1,790.7
+     - 15.1
+     - 13.9
+     - 0
+     - 0
+     - equivalent
+   * - ``lse_io_bridge_large``
+     - full
+     - ``9b31475``
+     - 155,573
+     - 23,261.5
+     - 1,333.3
+     - 1,792.9
+     - 11.3
+     - 11.5
+     - 0
+     - 0
+     - equivalent
+   * - ``lse_xp_corner``
+     - full
+     - ``9b31475``
+     - 132,647
+     - 18,148.8
+     - 1,247.1
+     - 1,711.3
+     - 8.9
+     - 11.2
+     - 0
+     - 0
+     - equivalent
+   * - ``lse_xp_middle``
+     - full
+     - ``9b31475``
+     - 106,546
+     - 14,702.4
+     - 1,366.5
+     - 1,763.5
+     - 8.5
+     - 8.9
+     - 0
+     - 0
+     - equivalent
+   * - ``lse_hn_slice_reduced``
+     - 256 filter sets, 128 cache sets
+     - ``9b31475``
+     - 411,671
+     - 162,488.0
+     - 959.1
+     - 1,631.5
+     - 40.0
+     - 14.7
+     - 0
+     - 0
+     - equivalent
+   * - ``lse_hn_slice_large_reduced``
+     - 256 filter sets, 128 cache sets
+     - ``9b31475``
+     - 460,287
+     - 174,692.0
+     - 971.7
+     - 1,618.1
+     - 7.7
+     - 13.5
+     - 0
+     - 0
+     - equivalent
+
 
 The cells are the flow's count of standard cells in the routed design, and
 the area is that of the cells and macros. Slack is the worst over every path
-group, ports included. The RTL of the cluster port at ``2d2d2e4``, of the
-memory port at ``a59e9eb`` and of the slice at ``f6d3cf4`` is that of this
-tree. The other blocks' RTL has not changed since ``93d99c4``.
+group, ports included.
 
-The run times below are wall times on two threads of a machine shared with
-other runs, except those of the cluster port, memory port and slice, which
-ran with ``make pnr PNR_THREADS=4`` on a machine of eight cores shared with
-other runs. Layout is the flow from floorplan to the finished design, and its
-memory is the peak of the flow. Hold repair runs after the clock tree and
-again after global routing, and the table gives the buffers of each.
+Layout is the flow from floorplan to the finished design, and its memory is
+the peak of the flow. Hold repair runs after the clock tree and again after
+global routing, and the table gives the buffers of each. The times are wall
+times of those runs.
 
 .. list-table::
    :header-rows: 1
@@ -830,54 +903,79 @@ again after global routing, and the table gives the buffers of each.
      - layout memory (GB)
      - equivalence (s)
      - hold buffers (clock tree, global route)
-   * - ``lse_xp_middle``
-     - 27
-     - 446
-     - 1.8
-     - 90
-     - 942, 1,259
-   * - ``lse_xp_corner``
-     - 34
-     - 536
-     - 2.2
-     - 113
-     - 105, 1,600
-   * - ``lse_cluster_port_small``
-     - 13
-     - 125
-     - 1.5
-     - 38
-     - 72, 1,015
-   * - ``lse_mem_port``
-     - 8
-     - 110
-     - 1.3
-     - 16
-     - 1,298, 814
-   * - ``lse_io_bridge_small``
-     - 71
-     - 844
-     - 2.5
-     - 284
-     - 1,157, 1,954
-   * - ``lse_io_home``
-     - 15
-     - 231
-     - 0.8
-     - 52
-     - 251, 526
    * - ``lse_misc_node_small``
-     - 3
-     - 111
+     - 2
+     - 87
      - 0.4
-     - 17
+     - 9
      - 56, 86
+   * - ``lse_misc_node_large``
+     - 5
+     - 144
+     - 0.4
+     - 10
+     - 169, 116
+   * - ``lse_io_home``
+     - 20
+     - 221
+     - 0.8
+     - 19
+     - 272, 512
+   * - ``lse_mem_port``
+     - 15
+     - 135
+     - 1.4
+     - 22
+     - 882, 894
+   * - ``lse_cluster_port_small``
+     - 15
+     - 132
+     - 1.6
+     - 45
+     - 72, 1,015
+   * - ``lse_cluster_port_large``
+     - 15
+     - 183
+     - 1.6
+     - 62
+     - 19, 676
+   * - ``lse_io_bridge_small``
+     - 19
+     - 227
+     - 2.5
+     - 59
+     - 1,157, 1,954
+   * - ``lse_io_bridge_large``
+     - 16
+     - 190
+     - 2.5
+     - 61
+     - 463, 1,938
+   * - ``lse_xp_corner``
+     - 15
+     - 164
+     - 2.1
+     - 37
+     - 105, 1,600
+   * - ``lse_xp_middle``
+     - 9
+     - 137
+     - 1.8
+     - 27
+     - 942, 1,259
+   * - ``lse_hn_slice_reduced``
+     - 50
+     - 482
+     - 5.8
+     - 152
+     - 274, 2,044
+   * - ``lse_hn_slice_large_reduced``
+     - 55
+     - 549
+     - 6.5
+     - 166
+     - 874, 1,337
 
-The slice at ``f6d3cf4`` took 34 s of synthesis and 406 s of layout in
-4.0 GB, with 727 and 860 hold buffers, and its equivalence check 1,511 s.
-An earlier run of the middle crosspoint, with a virtual port clock, missed
-port hold by 82.9 ps at the slow corner and 203.3 ps at the fast one after
-over 20,000 hold buffers.
 
 Equivalence
 ^^^^^^^^^^^
@@ -889,26 +987,20 @@ also writes its inner stages, and the check takes them as hints. A stage
 names the macros without defining them, and the checker leaves out a stage
 with an undefined module, so each stage gets the box stubs of the reference.
 The equivalence times in the table above include writing the reference.
-Without the stages, the earlier checks of the cluster port and the slice
-stopped unfinished, and that of the memory port took 9 minutes.
 
-The routed slice is not proved. The checker refuses the slice's stages as
-too large, and without them it found no answer within its 1,800 s budget,
-at 1.6 GB, even for the synthesized netlist at the reduced sizes (213,169
-cells, not laid out). The routed slice of ``f6d3cf4`` gave no answer either,
-once as ``make pnr`` runs the check and once with the reset named in the job
-(``rst_n`` low for one cycle, as the unit checks have it), when it found no
-relation for 5,127 registers before its budget ran out. The slice therefore needs a check unit by unit, and a
-layout whose routed netlist keeps the slice's units as modules, which the
-flow does not yet give.
-
+Synthesis packs its stages when they are large (a slice's are), in a form
+that the checker of this machine does not read, and it then left the whole
+ladder out. ``tools/unpack_stages.py`` writes every stage back as plain
+Verilog before the check. The checker believes nothing in the hints, so a
+wrong decode could only cost an answer. With the ladder and the full
+tracker the routed slices are proved like the other blocks.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-The synthesized small build (``make synth-lse_noc_small`` at ``8b9e1b0``,
-1,737,719 cells before the hold repair, 5,194 delay cells from it, and 391
-macros) runs in the simulator with the platform's RVT cell models,
+The synthesized small build (``make synth`` at ``9b31475``, whose RTL is
+that of this tree, 1,709,609 cells before the hold repair, 5,279 delay
+cells from it, and 391 macros) runs in the simulator with the platform's RVT cell models,
 timing off, and the project's models of the macros. Every flop starts
 unknown, because the simulator is four-state and the cell models set none.
 The netlist keeps no hierarchy, so the testbench's watch of the I/O bridges'
@@ -935,7 +1027,7 @@ no I/O test runs there.
      - ``make gls GLS_TEST=coherent``
    * - ``sharing`` (ownership passed around all four clusters, checked by
        the reference model)
-     - pass: 12,141 checks passed and none failed, in 111 s and 4.1 GB
+     - pass: 12,141 checks passed and none failed, in 152 s and 4.3 GB
      - ``make gls``
 
 
@@ -968,15 +1060,15 @@ The whole is not timed flat, because the router's timer took 4.7 GB for the
 one. Inside a box every path is timed on its own netlist, and between boxes
 every path is timed through the models.
 
-``make synth-large`` ran as part of ``make synth`` on commit ``8b9e1b0``,
-with two boxes at a time on one thread each, in 2,241 s on a machine of
-eight cores shared with other runs; the runs of the boxes and their timing
-add up to 4,367 s. The top was timed with its 50 box models in 19 s and
-3.1 GB, the largest memory of any step. Each box is repaired for hold like
-a unit before its models are written and the netlists are joined. Cells,
-area, flops and macros are summed over the boxes and the top (before the
-hold repair), and each slack is the worst over the boxes and the top. The
-target fails, because slice 3 misses setup.
+``make synth-large`` ran as part of ``make synth`` on commit ``9b31475``,
+from a clean clone, with two boxes at a time on one thread each, in 3,074 s
+on a machine of eight cores shared with a layout run and a CI run; the runs
+of the boxes and their timing add up to 5,988 s. The top was timed with its
+50 box models in 16 s and 3.1 GB, the largest memory of any step. Each box
+is repaired for hold like a unit before its models are written and the
+netlists are joined. Cells, area, flops and macros are summed over the
+boxes and the top (before the hold repair), and each slack is the worst over
+the boxes and the top. The target passes.
 
 .. list-table::
    :header-rows: 1
@@ -984,17 +1076,17 @@ target fails, because slice 3 misses setup.
    * - item
      - value
    * - cells
-     - 6,977,262, and 6,097 delay cells from the hold repair
+     - 7,075,891, and 6,105 delay cells from the hold repair
    * - area (um2)
-     - 5,467,434
+     - 5,478,348
    * - flops
-     - 1,517,402
+     - 1,540,714
    * - macros
      - 1,699
    * - setup
-     - -37.4 ps (slice 3)
+     - 60.4 ps (slice 2)
    * - estimate
-     - 0 ps (slice 0)
+     - 4 ps (slice 3)
    * - ideal wires
      - 528.2 ps (misc node)
    * - hold slow
@@ -1017,8 +1109,8 @@ target fails, because slice 3 misses setup.
      - hold delay cells
    * - slices
      - 8
-     - -37.4 to 189.5
-     - 0 to 80
+     - 60.4 to 316.5
+     - 4 to 125
      - 0
    * - crosspoints
      - 16
@@ -1032,9 +1124,9 @@ target fails, because slice 3 misses setup.
      - 0
    * - memory ports
      - 6
-     - 289.7 to 456.0
-     - 270 to 472
-     - 5,186
+     - 244.1 to 532.2
+     - 286 to 358
+     - 5,194
    * - I/O bridges
      - 2
      - 352.8 and 483.7
@@ -1042,8 +1134,8 @@ target fails, because slice 3 misses setup.
      - 847
    * - I/O home
      - 1
-     - 211.7
-     - 113
+     - 350.5
+     - 184
      - 64
    * - misc node
      - 1
@@ -1051,25 +1143,27 @@ target fails, because slice 3 misses setup.
      - 99
      - 0
 
-Slice 3 misses setup by 37.4 ps, from the head of the DAT queue
-(``u_channels.u_dat_queue.head_q``) through the pop, which waits on the data
-unit's slot, into the snoop engine's wait flags
-(``u_req_side.u_snoop.wait_q``), 33 levels. The slices by index gave
-189.5 ps (0, the figures of ``lse_hn_slice_large`` alone), 136.1 ps (1),
-122.8 ps (2), -37.4 ps (3), 95.3 ps (4), 153.8 ps (5), 9.9 ps (6) and
-153.4 ps (7). Slice 6 meets by 9.9 ps, from the filter's clean hit flags
-(``u_req_side.u_pipe.u_sf.res_hit_clean``) into the keep flag of the
-pipeline's data stage (``u_req_side.u_pipe.u_data.keep_s1``).
-Under 150 ps also lie three cluster ports (112.2 ps to 131.6 ps) and the
-misc node (63.1 ps, from the DVM table's send flags into the egress SNP
-register). Every estimate is met.
+The slices by index gave 190.6 ps (0, the figures of ``lse_hn_slice_large``
+alone), 240.0 ps (1), 60.4 ps (2), 127.1 ps (3), 193.0 ps (4), 316.5 ps
+(5), 69.9 ps (6) and 263.7 ps (7), the same figures as the boxes
+synthesized alone from this RTL. Slice 2 meets by 60.4 ps, from the
+tracker's maintenance start flag (``u_req_side.maint_start``), which fans
+out to every entry's pass request, into a pass request flag
+(``u_req_side.u_tracker.pass_req_q``). Slice 6 meets by 69.9 ps, from the
+filter sweep's done flag (``u_req_side.u_pipe.u_sf.u_banks.u_sweep.done_q``)
+into the pipeline's issue register (``u_req_side.u_pipe.u_issue.issue_q``).
+Slice 3 meets by 127.1 ps, and its estimate by 4 ps, both into the issue
+register from the data stage's hit flags
+(``u_req_side.u_pipe.u_data_side.u_out.hit_q``). Under 150 ps also lie three
+cluster ports (112.2 ps to 131.6 ps) and the misc node (63.1 ps, from the
+DVM table's send flags into the egress SNP register). Every estimate is met.
 
 Not run
 ~~~~~~~
 
-- The small and large builds are not laid out whole. The blocks whose RTL
-  changed after their layout were not laid out again, and the routed slice
-  is not proved (Layout).
+- The small and large builds are not laid out whole, and of a unit with
+  many boxes in the large build only one set of parameters is laid out
+  (Layout).
 - The ``coherent`` top-level test did not finish on the synthesized netlist
   within its time-out on a machine shared with other work. ``sharing`` is
   the top-level test that passed there (Gate-level runs).
