@@ -504,7 +504,8 @@ misc nodes (seconds each), the small cluster port (182 s), the memory port
 bridge (175 s) and the large slice (391 s). Three gave no answer within the
 budget: the small I/O bridge with three compare points left, the large
 cluster port with seven, and the small slice, where no relation between the
-registers was found. The small build's netlist was not checked. The misc
+registers was found. A second run of the I/O bridge and the cluster port on
+three threads each left the same points open. The small build's netlist was not checked. The misc
 nodes and the large cluster port were checked on the netlists of commit
 ``9b31475``, the others on those of commit ``ecbdd73``, which for these
 units are the same as those of ``9b31475`` byte for byte, against the same
